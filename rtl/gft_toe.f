@@ -13,6 +13,7 @@ rtl/tx/gft_pcs_tx.sv
 rtl/tx/gft_tcp_tx.sv
 rtl/tx/gft_tcp_tx_arm.sv
 rtl/tx/gft_tcp_tx_timer.sv
+rtl/tx/gft_tcp_tx_status.sv
 rtl/tx/gft_tx_arb.sv
 rtl/tx/gft_tx_block.sv
 rtl/tx/gft_tx_fetch.sv

@@ -1,4 +1,4 @@
-// Strategy port and TCP transmit state
+// Transmit TCP: strategy port and arm stage, timers, per-session status
 module gft_tcp_tx
   import gft_pkg::*;
   import gft_txc_pkg::*;
@@ -62,115 +62,26 @@ module gft_tcp_tx
     output gft_events_t                     tcptx_regs_events
 );
 
-  // Room in the peer window per session, saturated and registered, so the
-  // arm's session index selects a flop and the 32-bit sums stay a cycle
-  // ahead of it. The arm keeps one more bit, because an arm in or just after
-  // the commit cycle of the order before it compares the room against two
-  // messages (up to 1,024 bytes). A commit in the cycle before the arm is not
-  // yet in the register; the arm adds its length itself.
-  logic [GFT_ROOM_W:0] window_room[GFT_SESSIONS];
-  logic [GFT_ROOM_W:0] window_room_q[GFT_SESSIONS];
-
-  always_comb begin
-    for (int s = 0; s < GFT_SESSIONS; s++) begin
-      logic [31:0] room;
-      room = tcprx_tcptx_snd_una[s] + tcprx_tcptx_snd_wnd[s] - tcptx_all_snd_nxt[s];
-      if (room[31]) begin
-        window_room[s] = '0;
-      end else if (room > 32'((1 << (GFT_ROOM_W + 1)) - 1)) begin
-        window_room[s] = '1;
-      end else begin
-        window_room[s] = room[GFT_ROOM_W:0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < GFT_SESSIONS; s++) begin
-        window_room_q[s] <= '0;
-      end
-    end else begin
-      window_room_q <= window_room;
-    end
-  end
-
-  // The persist timer reads the same register, which is harmless because its
-  // session is swept only once every 32 cycles.
-  logic [GFT_ROOM_W-1:0] timer_window_room[GFT_SESSIONS];
-
-  always_comb begin
-    for (int s = 0; s < GFT_SESSIONS; s++) begin
-      timer_window_room[s] = window_room_q[s][GFT_ROOM_W] ? '1 : window_room_q[s][GFT_ROOM_W-1:0];
-    end
-  end
-
-  // Longest valid template, for the persist timer
-  //
-  // A max tree in two registered steps: 16 to 4, then 4 to 1. The lengths
-  // change only when a template is committed or invalidated, and the persist
-  // timer runs on the microsecond tick, so two cycles of delay are harmless.
-  localparam int unsigned LONGEST_GROUPS = GFT_TEMPLATES / 4;
-
-  logic [GFT_ROOM_W-1:0] template_length[GFT_TEMPLATES];
-  logic [GFT_ROOM_W-1:0] group_longest[LONGEST_GROUPS];
-  logic [GFT_ROOM_W-1:0] group_longest_s1[LONGEST_GROUPS];
-  logic [GFT_ROOM_W-1:0] longest_s1;
-  logic [GFT_ROOM_W-1:0] longest_template;
-
-  function automatic logic [GFT_ROOM_W-1:0] longer(input logic [GFT_ROOM_W-1:0] a,
-                                                   input logic [GFT_ROOM_W-1:0] b);
-    return (a > b) ? a : b;
-  endfunction
-
-  always_comb begin
-    for (int t = 0; t < GFT_TEMPLATES; t++) begin
-      template_length[t] = frame_tcptx_template_info[t].valid
-                         ? GFT_ROOM_W'(frame_tcptx_template_info[t].length) : '0;
-    end
-    for (int g = 0; g < LONGEST_GROUPS; g++) begin
-      logic [GFT_ROOM_W-1:0] low;
-      logic [GFT_ROOM_W-1:0] high;
-      low = longer(template_length[4*g], template_length[4*g+1]);
-      high = longer(template_length[4*g+2], template_length[4*g+3]);
-      group_longest[g] = longer(low, high);
-    end
-  end
-
-  always_comb begin
-    logic [GFT_ROOM_W-1:0] low;
-    logic [GFT_ROOM_W-1:0] high;
-    low = longer(group_longest_s1[0], group_longest_s1[1]);
-    high = longer(group_longest_s1[2], group_longest_s1[3]);
-    longest_s1 = longer(low, high);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int g = 0; g < LONGEST_GROUPS; g++) begin
-        group_longest_s1[g] <= '0;
-      end
-      longest_template <= '0;
-    end else begin
-      group_longest_s1 <= group_longest;
-      longest_template <= longest_s1;
-    end
-  end
+  // Window room, longest template, ACK numbers and busy sessions
+  logic           [     GFT_ROOM_W:0]       window_room_q         [GFT_SESSIONS];
+  logic           [   GFT_ROOM_W-1:0]       timer_window_room     [GFT_SESSIONS];
+  logic           [   GFT_ROOM_W-1:0]       longest_template;
+  logic           [ GFT_SESSIONS-1:0][31:0] ack_seq;
 
   // Arm decision and orders
-  logic                               order_valid;
-  gft_frame_cmd_t                     order;
-  logic                               held_valid;
-  logic           [GFT_SESSION_W-1:0] held_session;
-  logic           [             31:0] held_seq;
-  logic           [ GFT_SESSIONS-1:0] order_busy;
-  logic                               order_waiting;
-  logic                               event_arm_accept;
-  logic                               event_arm_refuse;
-  logic                               event_order_commit;
-  logic                               event_order_abort;
-  logic                               event_order_late_miss;
-  logic                               event_stray_command;
+  logic                                     order_valid;
+  gft_frame_cmd_t                           order;
+  logic                                     held_valid;
+  logic           [GFT_SESSION_W-1:0]       held_session;
+  logic           [             31:0]       held_seq;
+  logic           [ GFT_SESSIONS-1:0]       order_busy;
+  logic                                     order_waiting;
+  logic                                     event_arm_accept;
+  logic                                     event_arm_refuse;
+  logic                                     event_order_commit;
+  logic                                     event_order_abort;
+  logic                                     event_order_late_miss;
+  logic                                     event_stray_command;
 
   gft_tcp_tx_arm u_arm (
       .clk                  (clk),
@@ -219,6 +130,27 @@ module gft_tcp_tx
       .event_order_abort    (event_order_abort),
       .event_order_late_miss(event_order_late_miss),
       .event_stray_command  (event_stray_command)
+  );
+
+  gft_tcp_tx_status u_status (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .frame_tcptx_template_info(frame_tcptx_template_info),
+      .tcprx_tcptx_snd_una      (tcprx_tcptx_snd_una),
+      .tcprx_tcptx_snd_wnd      (tcprx_tcptx_snd_wnd),
+      .tcptx_all_snd_nxt        (tcptx_all_snd_nxt),
+      .held_valid               (held_valid),
+      .held_session             (held_session),
+      .held_seq                 (held_seq),
+      .order_busy               (order_busy),
+      .arb_tcptx_grant          (arb_tcptx_grant),
+      .frame_tcptx_frame_end    (frame_tcptx_frame_end),
+      .pool_tcptx_status        (pool_tcptx_status),
+      .window_room_q            (window_room_q),
+      .timer_window_room        (timer_window_room),
+      .longest_template         (longest_template),
+      .ack_seq                  (ack_seq),
+      .tcptx_sess_busy          (tcptx_sess_busy)
   );
 
   // Timers and ACK schedule
@@ -274,44 +206,9 @@ module gft_tcp_tx
     tcptx_arb_req.order_waiting = order_waiting;
     tcptx_arb_req.open = open;
     tcptx_arb_req.ack_due = ack_due;
+    tcptx_arb_req.ack_seq = ack_seq;
     tcptx_arb_req.retrans_set = retrans_set;
     tcptx_arb_req.probe_set = probe_set;
-    for (int s = 0; s < GFT_SESSIONS; s++) begin
-      tcptx_arb_req.ack_seq[s] = (held_valid && (held_session == GFT_SESSION_W'(s)))
-                               ? held_seq : tcptx_all_snd_nxt[s];
-    end
-  end
-
-  // Non-order frames in flight per session
-  logic [1:0] frames_in_flight[GFT_SESSIONS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < GFT_SESSIONS; s++) begin
-        frames_in_flight[s] <= '0;
-      end
-    end else begin
-      for (int s = 0; s < GFT_SESSIONS; s++) begin
-        logic granted;
-        logic ended;
-        granted = arb_tcptx_grant.valid && (arb_tcptx_grant.kind != GFT_FRAME_HOST)
-               && (arb_tcptx_grant.session == GFT_SESSION_W'(s));
-        ended = frame_tcptx_frame_end.valid && (frame_tcptx_frame_end.kind != GFT_FRAME_HOST)
-             && (frame_tcptx_frame_end.kind != GFT_FRAME_ORDER)
-             && (frame_tcptx_frame_end.session == GFT_SESSION_W'(s));
-        if (granted && !ended) begin
-          frames_in_flight[s] <= frames_in_flight[s] + 1'b1;
-        end else if (ended && !granted) begin
-          frames_in_flight[s] <= frames_in_flight[s] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < GFT_SESSIONS; s++) begin
-      tcptx_sess_busy[s] = order_busy[s] || (frames_in_flight[s] != '0) || pool_tcptx_status.busy[s];
-    end
   end
 
   // Events

@@ -8,6 +8,7 @@ rtl/common/models/fakeregfile_128x64.sv
 rtl/checkers/gft_fifo_checker.sv
 rtl/tx/gft_tcp_tx_arm.sv
 rtl/tx/gft_tcp_tx_timer.sv
+rtl/tx/gft_tcp_tx_status.sv
 rtl/tx/gft_tcp_tx.sv
 rtl/tx/gft_tx_pool_lists.sv
 rtl/tx/gft_tx_pool.sv
