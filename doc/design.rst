@@ -51,8 +51,10 @@ Units
        checksums, start lane, pre-block FIFO, late banks, the merge
      - header image RAM, template RAM
    * - ``gft_tcp_tx``
-     - strategy port, arm decision, commit point, ``snd_nxt``, RTO, probes,
-       fast retransmit, ACK scheduling
+     - strategy port, arm decision, commit point and ``snd_nxt``
+       (``gft_tcp_tx_arm``), RTO, probes, fast retransmit and ACK scheduling
+       (``gft_tcp_tx_timer``), window room, ACK numbers and busy sessions
+       (``gft_tcp_tx_status``)
      - per-session flops
    * - ``gft_tx_pool``
      - cells, free list and prefetch queue, session lists, quotas, reclaimer
@@ -123,10 +125,14 @@ Take an arm presented in cycle t on an idle 25G line.
    * - t
      - The port's indices select the armed session's registered window and
        quota rooms (saturated narrow values), its state and MSS, and the
-       template's summary (valid, length, lane). Narrow compares against them
-       are registered as flags at the end of the cycle.
+       template's summary (valid, length, lane). The state, template, pool
+       and quota checks are registered as flags at the end of the cycle. The
+       window room, the MSS and the message length, alone and with the
+       length of an order committing now or just before, are registered as
+       they are.
    * - t+1
-     - The reply code is a priority mux over those flags. On accept, the order
+     - Two 11-bit compares give the MSS and window checks, and the reply code
+       is a priority mux over them and the flags. On accept, the order
        command goes through the arbiter to the frame builder, which raises
        the start bypass. The MAC passes the start and its lane to the PCS,
        whose output register picks one of the two start blocks that were
@@ -144,8 +150,8 @@ Both the room registers and the start bypass keep the wide logic out of the
 two cycles on which the latency rests. The window room of every session
 (``snd_una + snd_wnd - snd_nxt``, saturated to 11 bits) and its quota room
 (saturated to two messages) are registered every cycle, so cycle t holds only
-a 32-way mux and a narrow compare behind the late strategy inputs. The
-registers are a cycle old, and we correct for what that misses:
+a 32-way mux and, for the quota, a narrow compare behind the late strategy
+inputs. The registers are a cycle old, and we correct for what that misses:
 
 * A commit in cycle t-1 is not yet in the window room, so the arm compares its
   length plus the committed length as well (a commit in cycle t is handled
@@ -161,7 +167,12 @@ registers are a cycle old, and we correct for what that misses:
   room in the same way. ACKs, and the cells that the reclaimer returns on
   them, show a cycle later, which only refuses early.
 
-The cycle t+1 then holds a mux of registered flags and the accept. The start
+The window and MSS compares wait for cycle t+1. When the transmit TCP unit is
+laid out on its own, the session index comes from an input port that has
+already used a fifth of the period, and the 32-way mux, the length sum and the
+compare in series after it missed setup there by 63.8 ps. In t+1 they start
+from registers. The cycle t+1 then holds these two compares, a mux of
+registered flags and the accept. The start
 block carries only the preamble, so the PCS scrambles the lane 0 and lane 4
 start blocks from its scrambler state every cycle, beside the block that the
 MAC builds from the pre-block FIFO. The start decision, late in the cycle,

@@ -1,9 +1,9 @@
 // Strategy port: arm decision, the undecided order and its commit point.
-// An arm is registered together with its session and template summaries, so
-// the cycle after it holds only narrow compares before the ORDER command
-// leaves for the frame builder. The undecided order then collects its late
-// fields and its commit, and either reaches its commit point, where snd_nxt
-// advances and the pool links the message, or ends with an abort cause.
+// An arm is registered together with its session and template summaries,
+// and the cycle after it compares them and sends the ORDER command to the
+// frame builder. The undecided order then collects its late fields and its
+// commit, and either reaches its commit point, where snd_nxt advances and
+// the pool links the message, or ends with an abort cause.
 module gft_tcp_tx_arm
   import gft_pkg::*;
   import gft_txc_pkg::*;
@@ -175,10 +175,10 @@ module gft_tcp_tx_arm
   logic                       link_fault_s0;
   logic                       inactive_s0;
   logic                       template_bad_s0;
-  logic                       mss_bad_s0;
-  logic                       window_bad_s0;
-  logic                       window_bad_after_s0;
-  logic                       window_bad_prev_s0;
+  logic [      GFT_MSS_W-1:0] mss_s0;
+  logic [       GFT_ROOM_W:0] window_room_s0;
+  logic [       GFT_ROOM_W:0] length_after_s0;
+  logic [       GFT_ROOM_W:0] length_prev_s0;
   logic                       commit_same_s0;
   logic                       commit_prev_s0;
   logic                       pool_bad_s0;
@@ -207,10 +207,10 @@ module gft_tcp_tx_arm
       link_fault_s0 <= 1'b0;
       inactive_s0 <= 1'b1;
       template_bad_s0 <= 1'b1;
-      mss_bad_s0 <= 1'b0;
-      window_bad_s0 <= 1'b0;
-      window_bad_after_s0 <= 1'b0;
-      window_bad_prev_s0 <= 1'b0;
+      mss_s0 <= '0;
+      window_room_s0 <= '0;
+      length_after_s0 <= '0;
+      length_prev_s0 <= '0;
       commit_same_s0 <= 1'b0;
       commit_prev_s0 <= 1'b0;
       pool_bad_s0 <= 1'b0;
@@ -232,10 +232,10 @@ module gft_tcp_tx_arm
       inactive_s0 <= (sess_state[arm_session] != GFT_SESSION_ACTIVE) || arm_teardown
                   || (activated_valid && (activated_session == arm_session));
       template_bad_s0 <= !arm_info.valid;
-      mss_bad_s0 <= GFT_MSS_W'(arm_info.length) > arm_mss;
-      window_bad_s0 <= (GFT_ROOM_W + 1)'(arm_info.length) > arm_room;
-      window_bad_after_s0 <= arm_length_after > arm_room;
-      window_bad_prev_s0 <= arm_length_prev > arm_room;
+      mss_s0 <= arm_mss;
+      window_room_s0 <= arm_room;
+      length_after_s0 <= arm_length_after;
+      length_prev_s0 <= arm_length_prev;
       commit_same_s0 <= commit_point && (undecided_session == arm_session);
       commit_prev_s0 <= committed_valid && (committed_session == arm_session);
       pool_bad_s0 <= TXC_AVAIL_W'(arm_need) > pool_status.avail;
@@ -259,8 +259,20 @@ module gft_tcp_tx_arm
   assign order_waiting = waiting;
 
   // Decision in t+1
-  gft_reply_e decision;
-  logic       accept;
+  //
+  // The MSS and window compares run here on registered operands, so the
+  // arm's session index, which comes straight from an input port, only
+  // drives muxes into registers.
+  logic                      mss_bad;
+  logic       [GFT_ROOM_W:0] window_length;
+  logic                      window_bad;
+  gft_reply_e                decision;
+  logic                      accept;
+
+  assign mss_bad = GFT_MSS_W'(length_s0) > mss_s0;
+  assign window_length = commit_same_s0 ? length_after_s0
+                       : commit_prev_s0 ? length_prev_s0 : (GFT_ROOM_W + 1)'(length_s0);
+  assign window_bad = window_length > window_room_s0;
 
   always_comb begin
     if (undecided_valid || waiting) begin
@@ -273,10 +285,9 @@ module gft_tcp_tx_arm
       decision = GFT_REPLY_SESSION;
     end else if (template_bad_s0) begin
       decision = GFT_REPLY_TEMPLATE;
-    end else if (mss_bad_s0) begin
+    end else if (mss_bad) begin
       decision = GFT_REPLY_MSS;
-    end else if (commit_same_s0 ? window_bad_after_s0
-                 : commit_prev_s0 ? window_bad_prev_s0 : window_bad_s0) begin
+    end else if (window_bad) begin
       decision = GFT_REPLY_WINDOW;
     end else if (pool_bad_s0 || pool_short_s0) begin
       decision = GFT_REPLY_POOL;
