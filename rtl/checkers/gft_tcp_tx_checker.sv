@@ -92,28 +92,45 @@ module gft_tcp_tx_checker
   else $error("gft_tcp_tx: pool commit and release together");
 
   // snd_nxt moves only at a commit point, by the message length, or at activation
+  //
+  // The previous value and the expected step are held in flops here. Written
+  // with $stable and $past inside this generate loop, both checks failed
+  // under Verilator 5.052 while the simulator passed them.
   for (genvar s = 0; s < GFT_SESSIONS; s++) begin : g_session
-    logic committed_here;
-    logic activated_here;
+    logic        committed_here;
+    logic        activated_here;
     logic [31:0] snd_nxt_here;
+    logic        hold_expected;
+    logic        step_expected;
+    logic [31:0] snd_nxt_before;
+    logic [31:0] snd_nxt_stepped;
 
     assign snd_nxt_here = snd_nxt[s];
     assign committed_here = commit_point && (undecided_session == GFT_SESSION_W'(s));
     assign activated_here = sess_op.valid && (sess_op.cmd == GFT_CMD_ACTIVATE)
                          && (sess_op.session == GFT_SESSION_W'(s));
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_expected   <= 1'b0;
+        step_expected   <= 1'b0;
+        snd_nxt_before  <= '0;
+        snd_nxt_stepped <= '0;
+      end else begin
+        hold_expected   <= !committed_here && !activated_here;
+        step_expected   <= committed_here && !activated_here;
+        snd_nxt_before  <= snd_nxt_here;
+        snd_nxt_stepped <= snd_nxt_here + 32'(undecided_length);
+      end
+    end
+
     a_snd_nxt_moves :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !committed_here && !activated_here |=> $stable(
-        snd_nxt_here
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) hold_expected |-> snd_nxt_here == snd_nxt_before)
     else $error("gft_tcp_tx: snd_nxt of session %0d moved without a commit point", s);
 
     a_snd_nxt_step :
     assert property (@(posedge clk) disable iff (!rst_n)
-        committed_here && !activated_here |=> snd_nxt_here == $past(
-        snd_nxt_here + 32'(undecided_length)
-    ))
+        step_expected |-> snd_nxt_here == snd_nxt_stepped)
     else $error("gft_tcp_tx: snd_nxt of session %0d stepped by the wrong length", s);
   end
 
