@@ -460,7 +460,12 @@ starting point for layout.
      - Worst setup slack
      - Failing endpoints
      - Cells
-   * - ``make synth``, the merged design
+   * - ``make synth``, the merged design with the window and MSS compares
+       in the arm's decision cycle
+     - +405.9 ps
+     - 0
+     - 288,119
+   * - ``make synth``, the merged design before that change
      - +362.0 ps
      - 0
      - 282,773
@@ -523,8 +528,15 @@ into each group of registers in the two speed builds.
      - +947.6 ps
      - +948.4 ps
 
+The window flags of the table have since given way to compares in the
+decision cycle. In ``make synth`` of the merged design the strategy port now
+reaches the registered window room with a slack of +739.1 ps, the registered
+MSS with +759.4 ps and the message length plus a committing order's length
+with +433.8 ps. The decision reaches the undecided order's valid bit with
+a slack of +921.5 ps.
+
 The worst paths of ``make synth`` run from the late word port into the
-compensation register (+362.0 ps in the merged design), which this work did
+compensation register (+405.9 ps in the merged design), which this work did
 not touch, and its log
 gives the worst path into each of the groups above. The latest path by the
 layout estimate is the last transmit stage, from the frame builder's current

@@ -82,7 +82,7 @@ step and their versions are in [tools/README.rst](tools/README.rst).
 | Random run of 1,000 arms, 30% aborts, 10G | as at 25G | 1,000 accepted, none refused, 727 committed, no aborted frame accepted, no gap or duplicate | `make test` (`test_random_10g`) |
 | Random runs with link faults, slips, high BER, drains, freezes and removes | as above, every outcome | 25G: 1,500 accepted, 1,058 committed, every outcome seen; 10G: 400 accepted, 269 committed; cut committed frames reach the peer once, pool back to 512 cells | `make test` (`test_random_faults`, `test_random_faults_10g`) |
 | Longest ACK wait while orders fill the line and the peer sends data on every session | `ACK_BOUND` plus one frame | 297 cycles at 25G and 338 at 10G with `ACK_BOUND` 256, none late | `make test` (`test_range_ack_bound`) |
-| Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns | 0 ps | +362.0 ps, 0 failing endpoints, 282,773 cells (built for speed) | `make synth` |
+| Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns | 0 ps | +405.9 ps, 0 failing endpoints, 288,119 cells (built for speed) | `make synth` |
 | Line and branch coverage, checkers and RAM models excluded | 90% each | 98.6% of lines, 98.6% of branches, 92 of 93 cover points, top level also from three random initial states | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 equivalent, none waived | `make mutants` |
 | Formal proofs | pass | 5 of 5 tasks (pool free side by induction, whole pool bounded at 15 cycles) | `make formal` |
