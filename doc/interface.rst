@@ -1309,6 +1309,14 @@ and the fault has cleared, and is then scheduled as in `Transmit
 scheduling`_. An uncommitted order cut by a fault therefore also retransmits
 its session's first unacknowledged message, if there is one.
 
+The transmitter acts on a fault within 16 cycles of the cycle in which it
+rises or falls in ``STATUS``. By then an undecided order has its done outcome,
+a frame on the wire has loaded its error block, and remote fault ordered sets
+have started or stopped. A retransmission that a cut frame made due becomes
+eligible once its pool copy is complete and the fault has cleared. It then
+waits as any retransmission does, at most ``RETRANS_BOUND`` cycles plus one
+frame.
+
 A committed order still waiting for its start block when a fault appears is
 not aborted. It stays waiting and is sent as a normal order frame at the
 first block that the gap rule allows after the fault clears, so it goes out

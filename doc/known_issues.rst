@@ -105,11 +105,6 @@ Features not built and weaknesses
        window, and a peer that follows RFC 5681 does not count it, so the
        peer may need a fourth out-of-order segment before it retransmits. The
        duplicate-ACK tests settle the window first.
-   * - Reaction to a link fault
-     - The specification bounds neither the cycles from a fault's rise or
-       clear to the transmitter's reaction nor the time until a cut message
-       goes out again. The tests allow 40 cycles and ``RETRANS_BOUND`` plus
-       200 cycles, and measured 5 to 9 and 2 to 3 cycles.
    * - Start block after an error block
      - The transmitter may send a start block in lane 4 right after the error
        block that ends an aborted frame. The Clause 49 receive state machine
