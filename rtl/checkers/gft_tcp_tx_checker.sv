@@ -93,9 +93,10 @@ module gft_tcp_tx_checker
 
   // snd_nxt moves only at a commit point, by the message length, or at activation
   //
-  // The previous value and the expected step are held in flops here. Written
-  // with $stable and $past inside this generate loop, both checks failed
-  // under Verilator 5.052 while the simulator passed them.
+  // The previous value and the expected step are held in flops here, because
+  // Verilator 5.052 samples nets declared in this loop, past its first
+  // iteration, out of step in $stable and $past. Both checks then failed
+  // there on every session but the first, while the simulator passed them.
   for (genvar s = 0; s < GFT_SESSIONS; s++) begin : g_session
     logic        committed_here;
     logic        activated_here;
