@@ -93,9 +93,9 @@ module gft_tcp_tx_checker
 
   // snd_nxt moves only at a commit point, by the message length, or at activation
   //
-  // The previous value and the expected step are held in flops here, because
-  // Verilator 5.052 samples nets declared in this loop, past its first
-  // iteration, out of step in $stable and $past. Both checks then failed
+  // The previous value and the expected step are held in flops here. In
+  // $stable and $past, release 5.052 of Verilator samples nets declared in
+  // this loop out of step past its first iteration, so both checks failed
   // there on every session but the first, while the simulator passed them.
   for (genvar s = 0; s < GFT_SESSIONS; s++) begin : g_session
     logic        committed_here;
