@@ -86,7 +86,8 @@ module gft_tcp_tx
   gft_tcp_tx_arm u_arm (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .init_ready           (pool_tcptx_ready && rxbuf_tcptx_ready),
+      .pool_ready           (pool_tcptx_ready),
+      .rxbuf_ready          (rxbuf_tcptx_ready),
       .link                 (pcsrx_tcptx_link),
       .arm_valid            (stg_tcptx_arm_valid),
       .arm_session          (stg_tcptx_arm_session),

@@ -11,7 +11,8 @@ module gft_tcp_tx_arm
     input logic clk,
     input logic rst_n,
 
-    input logic init_ready,
+    input logic pool_ready,
+    input logic rxbuf_ready,
 
     // Only some fields of the shared structs below are used here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -225,7 +226,7 @@ module gft_tcp_tx_arm
       late_en_s0 <= arm_info.late_en;
       lane4_s0 <= arm_info.lane4[arm_layout];
       need_s0 <= arm_need;
-      not_ready_s0 <= !init_ready;
+      not_ready_s0 <= !(pool_ready && rxbuf_ready);
       link_fault_s0 <= link.local_fault || link.remote_fault;
       // The room registers hold the old session's values for a cycle after
       // an activation, so an arm in that cycle is refused too.
