@@ -187,7 +187,12 @@ block is loaded.
 The merge also decides whether the block is replaced by an error block: a late
 field due in this block and not yet received (late miss), a terminate due
 before the commit point (no commit), or an abort. These are registered flags,
-so the merge is a mux in front of the CRC.
+so the merge is a mux in front of the CRC. The block builder marks each
+pre-block with the fields due in it. The block holding the first compensation
+byte is marked with every field of the template, because the compensation
+value is complete only once all late words are in. That is what lets the
+compensation field sit ahead of a late field, for example ahead of a field that
+ends on the last message byte.
 
 Order frames and speculation
 ----------------------------

@@ -490,14 +490,25 @@ presented in cycle c is placed in its wire lanes and is on the gearbox
 interface in the block loaded in cycle c+1 (taken in c+2) if that block holds
 the field. That is two cycles from late word to block (limit 2).
 
-The word makes its frame if the first block holding the field is loaded in
-cycle c+1 or later. Otherwise that block is replaced by an error block, the
-frame ends, and the order's done outcome is ``LATE_MISS``. A late miss and a
-missing commit are settled in the load cycle of the error block. A field that still
-crosses a block boundary is due for the first of its two blocks. At 10G the
-deadlines move with the take cycles. A second word for a field already
-received, or a word for a field the template does not have, is ignored and
-counted (``late_duplicate``).
+A field is due for the first block that holds it, and every field is also due
+for the first block that holds a compensation byte, because the compensation
+value needs every late word. The word makes its frame if the earlier of these
+two blocks is loaded in cycle c+1 or later. Otherwise that block is replaced by
+an error block, the frame ends, and the order's done outcome is ``LATE_MISS``.
+A late miss and a missing commit are settled in the load cycle of the error
+block. A field that still crosses a block boundary is due for the first of its
+two blocks. A field that lies after the compensation field, in its block or a
+later one, is therefore served only if its word arrives before the compensation
+block is loaded. At 10G the deadlines move with the take cycles. A second word
+for a field already received, or a word for a field the template does not
+have, is ignored and counted (``late_duplicate``).
+
+For example, take a 64-byte message with a 4-byte field at payload offset 60,
+which ends on the last message byte, and the compensation field at offset 0,
+sent in start lane 0 with no VLAN tag and no timestamps. The field lies in
+lanes 2 to 5 of block 15 and the compensation field in lanes 6 and 7 of block
+7 (`Start lane`_), so the field's word must be presented before the cycle in
+which block 7 is loaded.
 
 Commit point and abort
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -566,8 +577,10 @@ Templates
 A template holds a message of 32 to 512 bytes, up to four late fields and
 exactly one 16-bit compensation field, which it has even with no late fields. Late field ``i`` has an offset in the payload and a
 size of 1 to 8 bytes. Fields do not overlap. The compensation field is two
-bytes at any offset after the end of the last late field and inside the
-message, and may share a block with it.
+bytes at any offset inside the message that no late field overlaps. It may lie
+before, between or after the late fields and share a block with any of them,
+and a late field may end on the last byte of the message. Where it lies sets
+the deadline of every late field (`Late fields`_).
 
 When a template is committed, the engine computes its template sum: the 16-bit
 one's complement sum of the message as big-endian 16-bit words from payload
@@ -1158,8 +1171,8 @@ Template commands
 Write line stores the line buffer as line 0 to 15 of the template. Write
 descriptor stores the ``TMPL_*`` descriptor registers. Commit checks the
 descriptor (length 32 to 512, field sizes 1 to 8, fields inside the message
-and not overlapping, compensation field after the last late field and inside
-the message), sums the template and makes it valid, or refuses it and leaves it
+and not overlapping, compensation field inside the message and overlapping no
+late field), sums the template and makes it valid, or refuses it and leaves it
 invalid. Invalidate makes it invalid. Arms after an invalidate are refused
 ``TEMPLATE``. A write, commit or invalidate of a template that an accepted
 order uses waits (busy) until that frame has read the template, so the order

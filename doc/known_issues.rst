@@ -92,13 +92,6 @@ Features not built and weaknesses
 
    * - Item
      - Reason
-   * - Late field on the last message byte
-     - A late field cannot end on the last byte of a message, because the
-       template commit requires the compensation field after the last late
-       field. The compensation value is accumulated as each late word
-       arrives, so a field in the same block after the compensation field
-       could be served, but the frame builder and the template check do not
-       allow it yet. The range tests cover the latest legal position.
    * - Window of a duplicate ACK
      - A duplicate ACK carries the current receive window. If the strategy
        drained bytes since the last ACK, the first duplicate carries another

@@ -19,6 +19,9 @@ module gft_tx_frame_checker
     input gft_frame_end_t                      frame_all_frame_end,
     input gft_order_event_t                    frame_tcptx_late_miss,
     input gft_order_event_t                    frame_tcptx_no_commit,
+    input logic                                head_comp,
+    input logic                                head_late,
+    input logic             [GFT_LATE_FIELDS-1:0] late_missing,
     input logic             [             2:0] fifo_count,
     input logic             [             1:0] report_count,
     input logic                                flush_valid,
@@ -186,6 +189,17 @@ module gft_tx_frame_checker
     |-> gbx_frame_load && frame_mactx_valid && frame_mactx_preblock.error)
   else $error("gft_tx_frame: order cause reported without an error block");
 
+  // The compensation value is complete only once every late word is in
+  a_comp_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gbx_frame_load && frame_mactx_valid && head_comp && !frame_mactx_preblock.error
+    && !frame_mactx_preblock.mute |-> late_missing == '0)
+  else $error("gft_tx_frame: compensation bytes sent before every late word arrived");
+
+  c_miss_at_comp :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    frame_tcptx_late_miss.valid && head_comp && !head_late);
+
   // Cover points
   c_lane4_order :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -218,6 +232,9 @@ bind gft_tx_frame gft_tx_frame_checker u_tx_frame_checker (
     .frame_all_frame_end(frame_all_frame_end),
     .frame_tcptx_late_miss(frame_tcptx_late_miss),
     .frame_tcptx_no_commit(frame_tcptx_no_commit),
+    .head_comp(!fifo_empty && order_on_wire && head.comp_lane != '0),
+    .head_late(head.late_lane != '0),
+    .late_missing(u_late.bank_params[current.cmd.bank].enable & ~late_received[current.cmd.bank]),
     .fifo_count(fifo_count),
     .report_count(report_count),
     .flush_valid(flush_valid),

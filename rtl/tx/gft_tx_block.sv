@@ -286,6 +286,12 @@ module gft_tx_block
       entry.comp_lane = at_or_after(placement.comp_first,
                                     block) & ~at_or_after(placement.comp_first + POS_W'(2), block);
     end
+
+    // The compensation value needs every late word, so a block with
+    // compensation bytes is due for every field, wherever the field lies.
+    if (entry.comp_lane != '0) begin
+      entry.late_hit = entry.late_hit | placement.enable;
+    end
   end
 
   // Start block and the block after it

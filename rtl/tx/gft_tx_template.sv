@@ -54,12 +54,12 @@ module gft_tx_template
   logic                                    check_ok;
   logic               [               3:0] check_lane4;
   logic               [               9:0] late_end     [GFT_LATE_FIELDS];
-  logic               [               9:0] last_end;
+  logic               [               9:0] comp_end;
 
   always_comb begin
     check_ok = check_desc.length >= GFT_MSG_LEN_W'(GFT_MSG_MIN)
                && check_desc.length <= GFT_MSG_LEN_W'(GFT_MSG_MAX);
-    last_end = '0;
+    comp_end = {1'b0, check_desc.comp_offset} + 10'd2;
     for (int i = 0; i < GFT_LATE_FIELDS; i++) begin
       if (check_desc.late_en[i]) begin
         if (check_desc.late_size[i] == 4'd0 || check_desc.late_size[i] > 4'd8) begin
@@ -68,8 +68,9 @@ module gft_tx_template
         if (late_end[i] > check_desc.length) begin
           check_ok = 1'b0;
         end
-        if (late_end[i] > last_end) begin
-          last_end = late_end[i];
+        if (late_end[i] > {1'b0, check_desc.comp_offset}
+            && comp_end > {1'b0, check_desc.late_offset[i]}) begin
+          check_ok = 1'b0;
         end
       end
     end
@@ -82,8 +83,7 @@ module gft_tx_template
         end
       end
     end
-    if ({1'b0, check_desc.comp_offset} < last_end
-        || {1'b0, check_desc.comp_offset} + 10'd2 > check_desc.length) begin
+    if (comp_end > check_desc.length) begin
       check_ok = 1'b0;
     end
   end

@@ -12,7 +12,8 @@ LAYOUTS = [(0, 0), (0, 1), (1, 0), (1, 1)]
 
 
 def make_templates(seed):
-    """Late fields at the start, middle, end and odd offsets of the payload."""
+    """Late fields at the start, middle, end and odd offsets of the payload,
+    and one template with its compensation field ahead of every field."""
     body = lambda n, k: bytes((i * 7 + k * 13 + seed) & 0xFF for i in range(n))
     return [
         Template(body(64, 1), [(0, 4), (13, 3)], 40, 0x1234),
@@ -21,6 +22,7 @@ def make_templates(seed):
         Template(body(512, 4), [(3, 1), (250, 4), (501, 8), (509, 1)], 510, 0x8001),
         Template(body(96, 5), [], 94, 0x4321),
         Template(body(77, 6), [(10, 2), (33, 6), (60, 3), (70, 4)], 75, 0x00FF),
+        Template(body(48, 7), [(20, 4), (41, 7)], 2, 0x7E57),
     ]
 
 
@@ -74,6 +76,10 @@ class Order:
 
     def comp_block(self):
         return (4 * self.lane4 + 8 + header_length(self.ts, self.vlan) + self.template.comp) // 8
+
+    def due_block(self, i):
+        """The compensation block is due for every field as well."""
+        return min(self.field_block(i), self.comp_block())
 
     def last_block(self):
         return (4 * self.lane4 + 7 + header_length(self.ts, self.vlan) + self.template.length) // 8
@@ -480,6 +486,113 @@ async def test_compensation_with_last_field(dut):
     finish(env)
 
 
+async def order_with_due(env, order, field, slack):
+    """Late word for one field given slack cycles before the load of the block
+    it is due for, the other words at once, then the commit. At 10G the start
+    waits for a load. Returns the cycle of that load."""
+    env.set(cmd=order.cmd)
+    await env.cycle()
+    while env.mac.current is None:
+        await env.cycle()
+    start = env.mac.current["start_cycle"]
+    loads = [c for c in range(start, start + 4000) if env.load_now(c)]
+    due = loads[order.due_block(field)]
+    for i in range(len(order.values)):
+        if i != field:
+            env.set(late=(i, order.values[i]))
+            await env.cycle()
+    assert env.cycle_count + 1 <= due - slack, "bench: other words too late"
+    while env.cycle_count + 1 < due - slack:
+        await env.cycle()
+    env.set(late=(field, order.values[field]))
+    await env.cycle()
+    env.set(commit=order.bank)
+    await env.cycle()
+    return due
+
+
+async def field_due_case(env, order, field, ip_id):
+    """The word one cycle before the due load makes the frame, and at the
+    load it cuts the frame there with a late miss."""
+    frames = len(env.mac.frames)
+    await order_with_due(env, order, field, slack=1)
+    await wait_frames(env, frames + 1)
+    frame = env.mac.frames[frames]
+    assert frame["end"] == "term", "word one cycle before its due block missed"
+    compare_frame(frame["bytes"], order.expected(ip_id), ignore_id=True)
+    await env.cycles(4)
+
+    order.bank = env.next_bank()
+    order.cmd["bank"] = order.bank
+    frames = len(env.mac.frames)
+    misses = len(env.late_misses)
+    due = await order_with_due(env, order, field, slack=0)
+    await wait_frames(env, frames + 1)
+    frame = env.mac.frames[frames]
+    assert frame["end"] == "error", "word at the load of its due block was taken"
+    assert frame["end_cycle"] == due, (
+        f"error block at {frame['end_cycle'] - frame['start_cycle']}, "
+        f"due at {due - frame['start_cycle']}")
+    assert len(env.late_misses) == misses + 1
+    assert env.late_misses[-1] == (due, order.bank)
+    await env.cycles(4)
+
+
+@cocotb.test()
+async def test_late_field_on_last_byte(dut):
+    """A field that ends on the last message byte, at both start lanes and
+    both speeds, with the compensation field in an earlier block and in its
+    own block before it. The compensation block is the deadline of the field."""
+    for speed_25g, phase in ((True, 0), (False, 2)):
+        env, _ = await setup(dut, seed=40, speed_25g=speed_25g, phase=phase,
+                             layouts=[(0, 0), (1, 1)])
+        rng = random.Random(40)
+        seen = set()
+        for session in range(2):
+            head = header_length(*LAYOUTS[3 * session])
+            for residue in range(8):
+                offset = 40 + residue
+                for comp_before in (False, True):
+                    comp = offset - 2 if comp_before else 3
+                    body = bytes(rng.getrandbits(8) for _ in range(offset + 4))
+                    template = Template(body, [(0, 2), (offset, 4)], comp, 0x1357)
+                    if comp_before:
+                        lane4 = template.lane4(*LAYOUTS[3 * session])
+                        place = 4 * lane4 + 8 + head
+                        if (place + comp) // 8 != (place + offset) // 8:
+                            continue
+                    status = await env.load_template(8, template)
+                    assert not status["error"], f"template with comp at {comp} refused"
+                    order = Order(env, session, 8, template, 0x3000 + offset,
+                                  late_values(rng, template))
+                    if comp_before:
+                        assert order.comp_block() == order.field_block(1)
+                    else:
+                        assert order.comp_block() < order.field_block(1)
+                    seen.add((order.lane4, comp_before))
+                    await field_due_case(env, order, 1, 0)
+        assert seen == {(0, False), (1, False), (0, True), (1, True)}, seen
+        finish(env)
+
+
+@cocotb.test()
+async def test_field_after_compensation(dut):
+    """Fields behind the compensation field are served when their words
+    arrive before the compensation block, and all of them miss there
+    otherwise. Late bytes in later blocks come from the bank."""
+    for speed_25g in (True, False):
+        env, templates = await setup(dut, seed=41, speed_25g=speed_25g, layouts=[(0, 0), (1, 0)])
+        rng = random.Random(41)
+        template = templates[6]
+        for session in range(2):
+            for field in range(len(template.fields)):
+                order = Order(env, session, 6, template, 0x4100 + field,
+                              late_values(rng, template))
+                assert order.due_block(field) == order.comp_block() < order.field_block(field)
+                await field_due_case(env, order, field, 0)
+        finish(env)
+
+
 @cocotb.test()
 async def test_duplicate_late_words(dut):
     """Repeated, unknown and stray late words are ignored and counted."""
@@ -633,6 +746,8 @@ async def test_template_checks(dut):
         dict(length=64, late_en=1, late_offset=10, late_size=4, comp_offset=12),
         dict(length=64, late_en=1, late_offset=60, late_size=4, comp_offset=62),
         dict(length=64, late_en=1, late_offset=10, late_size=4, comp_offset=63),
+        dict(length=64, late_en=1, late_offset=10, late_size=4, comp_offset=9),
+        dict(length=64, late_en=2, late_offset=40 << 9, late_size=4 << 4, comp_offset=43),
     ]
     for desc in bad:
         await env.template_request(op=TMPL_WRITE_DESC, template_id=9, **desc)
@@ -768,7 +883,7 @@ def predict_end(env, order, frame, late_cycles, commit_cycle, abort_cycle):
     if abort_cycle is not None:
         ends.append((min(c for c in loads if c >= abort_cycle), "abort"))
     for i in range(len(order.values)):
-        due = load_of(order.field_block(i))
+        due = load_of(order.due_block(i))
         if late_cycles[i] is None or late_cycles[i] >= due:
             ends.append((due, "late"))
     if commit_cycle is None or commit_cycle > term:
