@@ -109,10 +109,6 @@ Features not built and weaknesses
        (ours included) replaces a start that follows an E block with error
        characters, so a receiver drops that frame, and a committed order in it
        is sent again only on its RTO.
-   * - Link fault with a committed order waiting
-     - A committed order that waits to start when a link fault appears stays
-       waiting and starts once the fault clears. No unit test of the frame
-       builder or the transmit control covers that case.
    * - Retransmission after a cut order
      - An order frame cut by a link fault retransmits its session's first
        unacknowledged message. When earlier messages are still unacknowledged,

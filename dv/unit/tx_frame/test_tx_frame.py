@@ -809,6 +809,48 @@ async def test_link_fault(dut):
 
 
 @cocotb.test()
+async def test_link_fault_with_order_waiting(dut):
+    """A committed order waiting behind a frame when a fault appears stays
+    waiting through the fault and starts whole once it clears, whether the
+    fault clears before or after the cut frame has run out."""
+    for speed_25g in (True, False):
+        env, templates = await setup(dut, seed=42, speed_25g=speed_25g, layouts=[(0, 0), (1, 1)])
+        rng = random.Random(42)
+        for session, fault_cycles in ((0, 20), (1, 20), (0, 300), (1, 300)):
+            first = Order(env, session, 3, templates[3], 0xC10, late_values(rng, templates[3]))
+            second = Order(env, session, 0, templates[0], 0xE10, late_values(rng, templates[0]))
+            frames = len(env.mac.frames)
+            reports = len(env.reports)
+            misses, no_commits = len(env.late_misses), len(env.no_commits)
+            await send_order(env, first)
+            await send_order(env, second)
+            await env.cycles(4)
+            assert env.mac.current is not None and len(env.mac.frames) == frames, (
+                "bench: first order not on the wire")
+            env.fault = True
+            fault_start = env.cycle_count
+            await env.cycles(fault_cycles)
+            started = [f for f in env.mac.frames[frames:]] + (
+                [env.mac.current] if env.mac.current else [])
+            assert len(started) == 1, "waiting order started during the fault"
+            assert not [r for r in env.reports[reports:] if r["flushed"]], "waiting order dropped"
+            env.fault = False
+            fault_end = env.cycle_count
+            await wait_frames(env, frames + 2)
+            await env.cycles(6)
+            cut, sent = env.mac.frames[frames], env.mac.frames[frames + 1]
+            assert cut["end"] == "error" and cut["end_cycle"] > fault_start
+            assert sent["start_cycle"] > fault_end, "order started before the fault cleared"
+            assert sent["end"] == "term", f"waiting order ended with {sent['end']}"
+            compare_frame(sent["bytes"], second.expected(0), ignore_id=True)
+            orders = [r for r in env.reports[reports:] if r["kind"] == ORDER]
+            assert len(orders) == 2 and not orders[1]["errored"] and not orders[1]["flushed"]
+            assert len(env.late_misses) == misses and len(env.no_commits) == no_commits
+            await env.cycles(4)
+        finish(env)
+
+
+@cocotb.test()
 async def test_reset_mid_frame(dut):
     """Reset in the middle of an order, then the first cycles after it."""
     env, templates = await setup(dut, seed=19, layouts=[(1, 0)])
