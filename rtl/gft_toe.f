@@ -16,6 +16,7 @@ rtl/tx/gft_tcp_tx_timer.sv
 rtl/tx/gft_tx_arb.sv
 rtl/tx/gft_tx_block.sv
 rtl/tx/gft_tx_fetch.sv
+rtl/tx/gft_tx_frame_control.sv
 rtl/tx/gft_tx_frame.sv
 rtl/tx/gft_tx_header.sv
 rtl/tx/gft_tx_late.sv

@@ -8,6 +8,7 @@ rtl/tx/gft_tx_late.sv
 rtl/tx/gft_tx_fetch.sv
 rtl/tx/gft_tx_block.sv
 rtl/tx/gft_tx_pool_copy.sv
+rtl/tx/gft_tx_frame_control.sv
 rtl/tx/gft_tx_frame.sv
 rtl/common/gft_crc32_pkg.sv
 rtl/tx/gft_mac_tx.sv
