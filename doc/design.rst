@@ -47,8 +47,12 @@ Units
        rule, error block, fault signaling
      - CRC state, gap count
    * - ``gft_tx_frame``
-     - frame builder for orders, retransmissions, pure ACKs and host frames,
-       checksums, start lane, pre-block FIFO, late banks, the merge
+     - frame builder for orders, retransmissions, pure ACKs and host frames:
+       templates (``gft_tx_template``), header images and checksums
+       (``gft_tx_header``), late banks (``gft_tx_late``), payload fetch
+       (``gft_tx_fetch``), pre-blocks (``gft_tx_block``), pool copy
+       (``gft_tx_pool_copy``), and start selection, pre-block FIFO and the
+       merge (``gft_tx_frame_control``)
      - header image RAM, template RAM
    * - ``gft_tcp_tx``
      - strategy port, arm decision, commit point, ``snd_nxt``, RTO, probes,

@@ -541,7 +541,7 @@ another cause wins.
      - ``stg_toe_abort``.
    * - 2
      - ``LATE_MISS``
-     - A late field missed its block.
+     - A late field missed the block it is due for (`Late fields`_).
    * - 3
      - ``NO_COMMIT``
      - The block holding the terminate character was due and the commit had
