@@ -282,6 +282,8 @@ module gft_tx_frame_control
     end
   end
 
+  // The compensation block is marked due for every field, so a word still
+  // missing there cuts the frame even when its own field lies further on.
   always_comb begin
     logic miss;
     miss = |(head.late_hit & ~late_merge_received[current.cmd.bank]);

@@ -23,7 +23,7 @@ package gft_tx_frame_pkg;
     logic [LANES-1:0]                 late_lane;
     logic [LANES-1:0][GFT_LATE_W-1:0] late_field;
     logic [LANES-1:0]                 comp_lane;
-    logic [GFT_LATE_FIELDS-1:0]       late_hit;
+    logic [GFT_LATE_FIELDS-1:0]       late_hit;    // fields due at this block
     logic                             term;        // terminate character in this block
     logic                             overflow;    // terminate in the block mac_tx adds
     logic [BLK_W-1:0]                 index;
