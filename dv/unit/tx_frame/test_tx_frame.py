@@ -808,15 +808,15 @@ async def test_link_fault(dut):
     finish(env)
 
 
-@cocotb.test()
-async def test_link_fault_with_order_waiting(dut):
-    """A committed order waiting behind a frame when a fault appears stays
-    waiting through the fault and starts whole once it clears, whether the
-    fault clears before or after the cut frame has run out."""
+async def fault_with_order_waiting(dut, fault_cycles):
+    """A committed order waits behind an order frame when a fault appears and
+    the fault lasts fault_cycles. The waiting order must stay waiting through
+    the fault and start whole at the first load after the clear, since the
+    gap has long passed by then."""
     for speed_25g in (True, False):
         env, templates = await setup(dut, seed=42, speed_25g=speed_25g, layouts=[(0, 0), (1, 1)])
         rng = random.Random(42)
-        for session, fault_cycles in ((0, 20), (1, 20), (0, 300), (1, 300)):
+        for session in (0, 1):
             first = Order(env, session, 3, templates[3], 0xC10, late_values(rng, templates[3]))
             second = Order(env, session, 0, templates[0], 0xE10, late_values(rng, templates[0]))
             frames = len(env.mac.frames)
@@ -830,24 +830,39 @@ async def test_link_fault_with_order_waiting(dut):
             env.fault = True
             fault_start = env.cycle_count
             await env.cycles(fault_cycles)
-            started = [f for f in env.mac.frames[frames:]] + (
-                [env.mac.current] if env.mac.current else [])
+            started = env.mac.frames[frames:] + ([env.mac.current] if env.mac.current else [])
             assert len(started) == 1, "waiting order started during the fault"
             assert not [r for r in env.reports[reports:] if r["flushed"]], "waiting order dropped"
             env.fault = False
             fault_end = env.cycle_count
+            first_load = next(c for c in range(fault_end + 1, fault_end + 10) if env.load_now(c))
             await wait_frames(env, frames + 2)
             await env.cycles(6)
             cut, sent = env.mac.frames[frames], env.mac.frames[frames + 1]
             assert cut["end"] == "error" and cut["end_cycle"] > fault_start
-            assert sent["start_cycle"] > fault_end, "order started before the fault cleared"
             assert sent["end"] == "term", f"waiting order ended with {sent['end']}"
             compare_frame(sent["bytes"], second.expected(0), ignore_id=True)
             orders = [r for r in env.reports[reports:] if r["kind"] == ORDER]
             assert len(orders) == 2 and not orders[1]["errored"] and not orders[1]["flushed"]
             assert len(env.late_misses) == misses and len(env.no_commits) == no_commits
+            assert sent["start_cycle"] == first_load, (
+                f"{'25G' if speed_25g else '10G'}: waiting order started "
+                f"{sent['start_cycle'] - fault_end} cycles after the fault cleared, "
+                f"expected at the first load, {first_load - fault_end} cycles after it")
             await env.cycles(4)
         finish(env)
+
+
+@cocotb.test()
+async def test_link_fault_with_order_waiting(dut):
+    """The fault outlasts the muted run of the frame it cut."""
+    await fault_with_order_waiting(dut, 300)
+
+
+@cocotb.test()
+async def test_link_fault_clears_in_muted_run(dut):
+    """The fault clears while the frame it cut still runs on muted."""
+    await fault_with_order_waiting(dut, 20)
 
 
 @cocotb.test()
