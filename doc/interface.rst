@@ -1332,9 +1332,17 @@ frame.
 
 A committed order still waiting for its start block when a fault appears is
 not aborted. It stays waiting and is sent as a normal order frame at the
-first block that the gap rule allows after the fault clears, so it goes out
-exactly once unless its RTO expires before that. In that case the
-retransmission request waits for the order's pool copy and follows it.
+first block that the gap rule allows once the fault has cleared and, if the
+fault cut a committed order frame, that frame has finished its muted run. It
+therefore goes out exactly once unless its RTO expires before that. In that
+case the retransmission request waits for the order's pool copy and follows
+it. The muted run takes the block slots that the cut frame's remaining blocks
+would have taken, up to and including the block that holds its last message
+byte, so it ends no later than that frame would have ended without the fault.
+For example, a 512-byte order in start lane 0 with no VLAN tag and no
+timestamps has its last message byte in block 71. If a fault cuts it early and
+clears before its muted run ends, an order waiting behind it starts in the
+block slot after the one that block 71 would have taken.
 
 Meeting points
 --------------

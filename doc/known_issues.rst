@@ -29,19 +29,6 @@ Failing tests and surviving faults
        pass but made test_rx_window_update see a pure ACK before the word
        that made the update due, which was not explained in time, so that
        change was taken back.
-   * - ``test_link_fault_clears_in_muted_run``
-     - A committed order that waits behind an order frame when a fault
-       appears is sent only once the frame that the fault cut has finished
-       its muted run, because the frame builder builds one frame at a time
-       and the muted run completes the cut frame's pool copy. The
-       specification requires the order to start at the first block that the
-       gap rule allows after the fault clears. When the fault clears before
-       the muted run ends, the start came 37 and 39 cycles after the clear
-       at 25G, behind a 512-byte frame, where the first load after the clear
-       was allowed. The test stops at 25G. A copy of it that printed the
-       figures instead of failing measured 146 and 151 cycles at 10G. A
-       fault that outlasts the muted run meets the rule in
-       test_link_fault_with_order_waiting.
 
 Targets and checks not met or not run
 -------------------------------------

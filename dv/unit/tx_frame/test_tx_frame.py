@@ -811,8 +811,9 @@ async def test_link_fault(dut):
 async def fault_with_order_waiting(dut, fault_cycles):
     """A committed order waits behind an order frame when a fault appears and
     the fault lasts fault_cycles. The waiting order must stay waiting through
-    the fault and start whole at the first load after the clear, since the
-    gap has long passed by then."""
+    the fault and start whole at the first load after both the clear and the
+    end of the cut frame's muted run, which takes the loads its blocks would
+    have taken up to its last message byte. The gap has long passed by then."""
     for speed_25g in (True, False):
         env, templates = await setup(dut, seed=42, speed_25g=speed_25g, layouts=[(0, 0), (1, 1)])
         rng = random.Random(42)
@@ -835,10 +836,18 @@ async def fault_with_order_waiting(dut, fault_cycles):
             assert not [r for r in env.reports[reports:] if r["flushed"]], "waiting order dropped"
             env.fault = False
             fault_end = env.cycle_count
-            first_load = next(c for c in range(fault_end + 1, fault_end + 10) if env.load_now(c))
             await wait_frames(env, frames + 2)
             await env.cycles(6)
             cut, sent = env.mac.frames[frames], env.mac.frames[frames + 1]
+            cut_loads = [c for c in range(cut["start_cycle"], cut["start_cycle"] + 4000)
+                         if env.load_now(c)]
+            muted_end = cut_loads[first.last_block()]
+            ready = max(fault_end, muted_end)
+            first_load = next(c for c in range(ready + 1, ready + 10) if env.load_now(c))
+            env.dut._log.info(
+                f"{'25G' if speed_25g else '10G'} session {session} fault of {fault_cycles} "
+                f"cycles: clear +{fault_end - fault_start}, muted run end "
+                f"+{muted_end - fault_start}, order start +{sent['start_cycle'] - fault_start}")
             assert cut["end"] == "error" and cut["end_cycle"] > fault_start
             assert sent["end"] == "term", f"waiting order ended with {sent['end']}"
             compare_frame(sent["bytes"], second.expected(0), ignore_id=True)
@@ -847,8 +856,8 @@ async def fault_with_order_waiting(dut, fault_cycles):
             assert len(env.late_misses) == misses and len(env.no_commits) == no_commits
             assert sent["start_cycle"] == first_load, (
                 f"{'25G' if speed_25g else '10G'}: waiting order started "
-                f"{sent['start_cycle'] - fault_end} cycles after the fault cleared, "
-                f"expected at the first load, {first_load - fault_end} cycles after it")
+                f"{sent['start_cycle'] - ready} cycles after the clear and the muted run, "
+                f"expected at the first load, {first_load - ready} cycles after them")
             await env.cycles(4)
         finish(env)
 
