@@ -47,8 +47,12 @@ Units
        rule, error block, fault signaling
      - CRC state, gap count
    * - ``gft_tx_frame``
-     - frame builder for orders, retransmissions, pure ACKs and host frames,
-       checksums, start lane, pre-block FIFO, late banks, the merge
+     - frame builder for orders, retransmissions, pure ACKs and host frames:
+       templates (``gft_tx_template``), header images and checksums
+       (``gft_tx_header``), late banks (``gft_tx_late``), payload fetch
+       (``gft_tx_fetch``), pre-blocks (``gft_tx_block``), pool copy
+       (``gft_tx_pool_copy``), and start selection, pre-block FIFO and the
+       merge (``gft_tx_frame_control``)
      - header image RAM, template RAM
    * - ``gft_tcp_tx``
      - strategy port, arm decision, commit point and ``snd_nxt``
@@ -198,7 +202,12 @@ block is loaded.
 The merge also decides whether the block is replaced by an error block: a late
 field due in this block and not yet received (late miss), a terminate due
 before the commit point (no commit), or an abort. These are registered flags,
-so the merge is a mux in front of the CRC.
+so the merge is a mux in front of the CRC. The block builder marks each
+pre-block with the fields due in it. The block holding the first compensation
+byte is marked with every field of the template, because the compensation
+value is complete only once all late words are in. That is what lets the
+compensation field sit ahead of a late field, for example ahead of a field that
+ends on the last message byte.
 
 Order frames and speculation
 ----------------------------

@@ -92,13 +92,6 @@ Features not built and weaknesses
 
    * - Item
      - Reason
-   * - Late field on the last message byte
-     - A late field cannot end on the last byte of a message, because the
-       template commit requires the compensation field after the last late
-       field. The compensation value is accumulated as each late word
-       arrives, so a field in the same block after the compensation field
-       could be served, but the frame builder and the template check do not
-       allow it yet. The range tests cover the latest legal position.
    * - Window of a duplicate ACK
      - A duplicate ACK carries the current receive window. If the strategy
        drained bytes since the last ACK, the first duplicate carries another
@@ -111,10 +104,6 @@ Features not built and weaknesses
        (ours included) replaces a start that follows an E block with error
        characters, so a receiver drops that frame, and a committed order in it
        is sent again only on its RTO.
-   * - Link fault with a committed order waiting
-     - A committed order that waits to start when a link fault appears stays
-       waiting and starts once the fault clears. No unit test of the frame
-       builder or the transmit control covers that case.
    * - Retransmission after a cut order
      - An order frame cut by a link fault retransmits its session's first
        unacknowledged message. When earlier messages are still unacknowledged,
