@@ -202,10 +202,10 @@ character is at least 12 bytes, counting the terminate character and the idle
 characters. With the last FCS byte in wire lane k of block n, a start in lane s
 of block m is allowed if ``8m + s - (8n + k + 1) >= 12``. An error block that
 ends a frame counts as a terminate character in lane 7, so at least one idle
-block follows it and a start in lane 4 of the block after that is the earliest.
-A Clause 49 receiver drops a start block that comes straight after an error
-block. A non-order frame
-starts in the earliest lane this allows. An order frame starts in the lane its
+block follows it. A Clause 49 receiver drops a start block that comes straight
+after an error block. With the error block in block n, the earliest start is
+in lane 4 of block n+2 or in lane 0 of block n+3. A non-order frame starts in the
+earliest lane this allows. An order frame starts in the lane its
 template chooses (see `Templates`_), at the earliest block that allows it.
 
 Receive
@@ -478,7 +478,10 @@ it is taken in the first take cycle at or after t+2, and so no later than three
 cycles after the first take cycle at or after t (limit 3), in every phase of
 the request pattern. "Idle line" means no frame is on the wire and the gap
 rule allows a start in the order's lane in that block. Behind a frame on the
-wire the order starts at the first block the gap rule allows.
+wire the order starts at the first block the gap rule allows. The same holds
+behind an aborted frame. Its error block is followed by at least one idle
+block, so an order armed right after an abort can be taken a block later than
+on an idle line.
 
 Late fields
 ~~~~~~~~~~~

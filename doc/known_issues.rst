@@ -110,12 +110,6 @@ Features not built and weaknesses
        clear to the transmitter's reaction nor the time until a cut message
        goes out again. The tests allow 40 cycles and ``RETRANS_BOUND`` plus
        200 cycles, and measured 5 to 9 and 2 to 3 cycles.
-   * - Start block after an error block
-     - The transmitter may send a start block in lane 4 right after the error
-       block that ends an aborted frame. The Clause 49 receive state machine
-       (ours included) replaces a start that follows an E block with error
-       characters, so a receiver drops that frame, and a committed order in it
-       is sent again only on its RTO.
    * - Link fault with a committed order waiting
      - A committed order that waits to start when a link fault appears stays
        waiting and starts once the fault clears. No unit test of the frame

@@ -16,6 +16,8 @@ module gft_mac_tx_checker
     input logic                mactx_frame_pop,
     input logic          [1:0] mactx_frame_start_ok,
     input logic                mactx_frame_end,
+    input gft_xgmii_t          mactx_pcstx_xgmii,
+    input logic                mactx_pcstx_start,
     input logic                in_frame,
     input logic                tail_pending,
     input logic          [3:0] gap_bytes
@@ -87,6 +89,38 @@ module gft_mac_tx_checker
     mactx_frame_start_ok[1] |-> !in_frame && !tail_pending && gap_bytes >= 4'd8)
   else $error("gft_mac_tx: lane 4 start offered with a gap of %0d", gap_bytes);
 
+  // A Clause 49 receiver turns a start block straight after an error block
+  // into errors
+  logic word_error;
+  logic word_start;
+  logic error_loaded;
+  logic error_before;
+
+  always_comb begin
+    word_error = mactx_pcstx_xgmii.ctrl == 8'hff;
+    for (int unsigned i = 0; i < 8; i++) begin
+      word_error = word_error && mactx_pcstx_xgmii.data[8*i+:8] == GFT_CHAR_ERROR;
+    end
+    word_start = mactx_pcstx_start
+                 || (mactx_pcstx_xgmii.ctrl[0] && mactx_pcstx_xgmii.data[7:0] == GFT_CHAR_START)
+                 || (mactx_pcstx_xgmii.ctrl[4] && mactx_pcstx_xgmii.data[39:32] == GFT_CHAR_START);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_loaded <= 1'b0;
+      error_before <= 1'b0;
+    end else if (gbx_mactx_load) begin
+      error_loaded <= !mactx_pcstx_start && word_error;
+      error_before <= error_loaded;
+    end
+  end
+
+  a_no_start_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gbx_mactx_load && error_loaded |-> !word_start)
+  else $error("gft_mac_tx: start block right after an error block");
+
   a_tail_holds_preblock :
   assert property (@(posedge clk) disable iff (!rst_n) tail_pending |-> !mactx_frame_pop)
   else $error("gft_mac_tx: pre-block popped while the FCS tail is due");
@@ -118,6 +152,9 @@ module gft_mac_tx_checker
   c_tail_block :
   cover property (@(posedge clk) disable iff (!rst_n) gbx_mactx_load && tail_pending);
 
+  c_start_second_after_error :
+  cover property (@(posedge clk) disable iff (!rst_n) gbx_mactx_load && error_before && word_start);
+
   c_start_held :
   cover property (@(posedge clk) disable iff (!rst_n)
     gbx_mactx_load && frame_mactx_valid && frame_mactx_preblock.sof && !mactx_frame_pop);
@@ -125,18 +162,20 @@ module gft_mac_tx_checker
 endmodule
 
 bind gft_mac_tx gft_mac_tx_checker u_mac_tx_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .gbx_mactx_load      (gbx_mactx_load),
-    .pcsrx_mactx_link    (pcsrx_mactx_link),
-    .frame_mactx_valid   (frame_mactx_valid),
-    .frame_mactx_preblock(frame_mactx_preblock),
-    .start_take          (start_take),
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .gbx_mactx_load         (gbx_mactx_load),
+    .pcsrx_mactx_link       (pcsrx_mactx_link),
+    .frame_mactx_valid      (frame_mactx_valid),
+    .frame_mactx_preblock   (frame_mactx_preblock),
+    .start_take             (start_take),
     .frame_mactx_start_lane4(frame_mactx_start_lane4),
-    .mactx_frame_pop     (mactx_frame_pop),
-    .mactx_frame_start_ok(mactx_frame_start_ok),
-    .mactx_frame_end     (mactx_frame_end),
-    .in_frame            (in_frame),
-    .tail_pending        (tail_pending),
-    .gap_bytes           (gap_bytes)
+    .mactx_frame_pop        (mactx_frame_pop),
+    .mactx_frame_start_ok   (mactx_frame_start_ok),
+    .mactx_frame_end        (mactx_frame_end),
+    .mactx_pcstx_xgmii      (mactx_pcstx_xgmii),
+    .mactx_pcstx_start      (mactx_pcstx_start),
+    .in_frame               (in_frame),
+    .tail_pending           (tail_pending),
+    .gap_bytes              (gap_bytes)
 );

@@ -16,6 +16,8 @@ module gft_tx_link_tb
     input  logic                   pre_error,
     input  logic                   pre_mute,
     input  logic [           63:0] pre_data,
+    input  logic                   start,
+    input  logic                   start_lane4,
     output logic                   pop,
     output logic [            1:0] start_ok,
     output logic                   frame_end,
@@ -48,31 +50,31 @@ module gft_tx_link_tb
   end
 
   gft_mac_tx u_mac_tx (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .gbx_mactx_load      (request),
-      .pcsrx_mactx_link    (link),
-      .frame_mactx_valid   (pre_valid),
-      .frame_mactx_preblock(preblock),
-      .frame_mactx_start   (1'b0),
-      .frame_mactx_start_lane4(1'b0),
-      .mactx_frame_pop     (pop),
-      .mactx_frame_start_ok(start_ok),
-      .mactx_frame_end     (frame_end),
-      .mactx_pcstx_xgmii   (xgmii),
-      .mactx_pcstx_start   (pcs_start),
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .gbx_mactx_load         (request),
+      .pcsrx_mactx_link       (link),
+      .frame_mactx_valid      (pre_valid),
+      .frame_mactx_preblock   (preblock),
+      .frame_mactx_start      (start),
+      .frame_mactx_start_lane4(start_lane4),
+      .mactx_frame_pop        (pop),
+      .mactx_frame_start_ok   (start_ok),
+      .mactx_frame_end        (frame_end),
+      .mactx_pcstx_xgmii      (xgmii),
+      .mactx_pcstx_start      (pcs_start),
       .mactx_pcstx_start_lane4(pcs_start_lane4),
-      .mactx_regs_events   (events)
+      .mactx_regs_events      (events)
   );
 
   gft_pcs_tx u_pcs_tx (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .gbx_pcstx_request(request),
-      .mactx_pcstx_xgmii(xgmii),
-      .mactx_pcstx_start(pcs_start),
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .gbx_pcstx_request      (request),
+      .mactx_pcstx_xgmii      (xgmii),
+      .mactx_pcstx_start      (pcs_start),
       .mactx_pcstx_start_lane4(pcs_start_lane4),
-      .pcstx_gbx_block  (block)
+      .pcstx_gbx_block        (block)
   );
 
   assign event_frame       = events.mac_tx_frame;

@@ -15,8 +15,12 @@ PREAMBLE_AFTER_START = bytes([0x55] * 6 + [0xD5])
 MIN_GAP = 12
 
 
-def make_preblocks(rng, frame, lane4, error_at=None, mute=False):
-    """Pre-blocks of one frame: start lane, preamble and SFD in place, CRC lanes marked."""
+def make_preblocks(rng, frame, lane4, error_at=None, mute=False, bypass=False):
+    """Pre-blocks of one frame: start lane, preamble and SFD in place, CRC lanes marked.
+
+    With bypass the start block is asked for on the start bypass instead, which
+    sends the same preamble-only start block.
+    """
     start = 4 if lane4 else 0
     stream = [None] * (start + 1) + list(PREAMBLE_AFTER_START) + list(frame)
     crc_from = start + 1 + len(PREAMBLE_AFTER_START)
@@ -37,6 +41,8 @@ def make_preblocks(rng, frame, lane4, error_at=None, mute=False):
     if error_at is not None:
         blocks = blocks[:error_at + 1]
         blocks[-1]["error"] = 1
+    if bypass:
+        blocks[0]["bypass"] = True
     return blocks
 
 
@@ -68,9 +74,11 @@ class TxLink:
         self.resetting = False
         self.prev_local = 0
         self.local_fault_seen = 0
+        self.last_end = None     # [kind of the block that ended the last frame, idle blocks since]
+        self.starts = []         # (start lane, last_end) of every start block
 
-    def add_frame(self, frame, lane4, error_at=None, mute=False):
-        self.queue.extend(make_preblocks(self.rng, frame, lane4, error_at, mute))
+    def add_frame(self, frame, lane4, error_at=None, mute=False, bypass=False):
+        self.queue.extend(make_preblocks(self.rng, frame, lane4, error_at, mute, bypass))
         if mute:
             return
         if error_at is None:
@@ -107,13 +115,15 @@ class TxLink:
                 self.frame_bytes += bytes(lanes)
                 self.frame_blocks += 1
             elif kind == "T":
-                k = lanes.index(pm.TERM)
+                # The terminate lane comes from the block type, because an FCS byte may equal /T/
+                k = (ctrl & -ctrl).bit_length() - 1
                 self.frame_bytes += bytes(lanes[:k])
                 self.close_frame(k)
             elif kind == "E":
                 self.wire.append(("E", self.frame_blocks))
                 self.in_frame = False
                 self.since_term = 0
+                self.last_end = ["E", 0]
             else:
                 self.fail(f"{kind} block inside a frame")
                 self.in_frame = False
@@ -125,11 +135,13 @@ class TxLink:
                     self.fail(f"start in lane {lane} with gap {self.since_term}")
                 self.in_frame = True
                 self.since_term = None
+                self.starts.append((lane, tuple(self.last_end) if self.last_end else None))
                 self.frame_bytes = bytes(lanes[lane + 1:])
                 self.frame_blocks = 1
             elif kind == "E":
                 self.wire.append(("E", 0))
                 self.since_term = 0
+                self.last_end = ["E", 0]
             elif kind == "C":
                 if lanes == fault_lanes:
                     if not self.local_fault_seen:
@@ -139,6 +151,8 @@ class TxLink:
                 elif self.local_fault_seen:
                     self.fail("idle block during a local fault")
                 self.since_term = min(self.since_term + 8, 64)
+                if self.last_end:
+                    self.last_end[1] += 1
             else:
                 self.fail(f"{kind} block outside a frame")
 
@@ -146,6 +160,7 @@ class TxLink:
         raw = self.frame_bytes
         self.in_frame = False
         self.since_term = 8 - term_lane
+        self.last_end = ["T", 0]
         if raw[:7] != PREAMBLE_AFTER_START:
             self.fail("bad preamble")
         body, fcs = raw[7:-4], raw[-4:]
@@ -167,13 +182,16 @@ class TxLink:
         start_ok = int(dut.start_ok.value)
         head = self.queue[0] if self.queue else None
         gap = isinstance(head, tuple)
-        present = head is not None and not gap
+        bypass = not gap and head is not None and head.get("bypass", False)
+        present = head is not None and not gap and not bypass
         dut.rst_n.value = self.rst_n
         dut.request.value = request
         self.prev_local = self.local_fault
         dut.local_fault.value = self.local_fault
         dut.remote_fault.value = self.remote_fault
         dut.pre_valid.value = int(present)
+        dut.start.value = int(bypass)
+        dut.start_lane4.value = head["start_lane4"] if bypass else 0
         if present:
             for name, value in head.items():
                 if name != "tail_only":
@@ -191,8 +209,10 @@ class TxLink:
             for lane, bit in ((0, 0), (4, 1)):
                 if ((start_ok >> bit) & 1) != int(self.start_allowed(lane)):
                     self.fail(f"start_ok[{bit}]={(start_ok >> bit) & 1} but gap {self.since_term}")
-        if pop and not (request and present):
+        if pop and not (request and (present or bypass)):
             self.fail("pop without a load of a presented pre-block")
+        if request and bypass and not pop and not fault and self.start_allowed(4 * head["start_lane4"]):
+            self.fail("bypass start held back although the gap allows it")
         if request and present and not pop:
             if head.get("tail_only"):
                 pass
@@ -257,6 +277,8 @@ async def reset(dut, cycles=4):
     dut.pre_valid.value = 0
     dut.local_fault.value = 0
     dut.remote_fault.value = 0
+    dut.start.value = 0
+    dut.start_lane4.value = 0
     for name in ("sof", "start_lane4", "eof", "last_lane", "crc_mask", "error", "mute", "data"):
         getattr(dut, "pre_" + name).value = 0
     for _ in range(cycles):
@@ -445,3 +467,49 @@ async def test_reset_mid_frame(dut):
     env.add_frame(pm.random_frame_bytes(env.rng, 70), 0)
     await env.run_until_empty(3000)
     env.check()
+
+
+async def abort_then_start(dut, pattern, seed, start_clock):
+    """Aborted frames, each followed at once by the next frame, over both start
+    paths and both lanes. The next start goes in the earliest block that
+    leaves an idle block after the error block and meets the gap rule: the
+    second block after it in lane 4, the third in lane 0."""
+    env = await setup(dut, seed, pattern, start_clock=start_clock)
+    cases = 0
+    for bypass in (False, True):
+        for next_bypass in (False, True):
+            for lane4 in (0, 1):
+                for next_lane4 in (0, 1):
+                    for length, position in ((60, 1), (64, 4), (61, "last"), (64, "tail")):
+                        frame = pm.random_frame_bytes(env.rng, length)
+                        blocks = make_preblocks(env.rng, frame, lane4, bypass=bypass)
+                        if position == "tail":
+                            assert blocks[-1]["last_lane"] >= 3
+                            abort = dict(blocks[-1], sof=0, eof=0, error=1, tail_only=True)
+                            env.queue.extend(blocks + [abort])
+                            env.expected.append(("E", len(blocks)))
+                        else:
+                            at = len(blocks) - 1 if position == "last" else position
+                            env.add_frame(frame, lane4, error_at=at, bypass=bypass)
+                        env.add_frame(pm.random_frame_bytes(env.rng, 60), next_lane4, bypass=next_bypass)
+                        cases += 1
+    await env.run_until_empty(20000)
+    env.check()
+    after_error = [(lane, end[1]) for lane, end in env.starts if end and end[0] == "E"]
+    assert len(after_error) == cases, f"{len(after_error)} starts after an error block, {cases} aborts"
+    for lane, idles in after_error:
+        want = 1 if lane == 4 else 2
+        assert idles == want, f"lane {lane} start {idles} idle blocks after an error block, want {want}"
+
+
+@cocotb.test()
+async def test_start_after_error_25g(dut):
+    """One idle block at least between an error block and the next start, at 25G."""
+    await abort_then_start(dut, [1], 70, start_clock=True)
+
+
+@cocotb.test()
+async def test_start_after_error_10g(dut):
+    """One idle block at least between an error block and the next start, at 10G in every phase."""
+    for phase in range(5):
+        await abort_then_start(dut, ten_g(phase), 71 + phase, start_clock=phase == 0)
