@@ -109,6 +109,16 @@ the FCS and terminate, the PCS encodes and scrambles, and the output register
 is loaded. Every piece of transmit state advances on that load, and the load of
 a frame's start block is its point of no return.
 
+The MAC keeps the block order that a Clause 49 receiver needs, and that
+receiver looks one block ahead. For the gap rule an error block counts as a
+terminate in lane 7, so at least one idle block separates it from the next
+start. An error pre-block that would open a frame ends it with no block on the
+wire, because an error block there could follow a terminate block and make the
+receiver discard the frame before it. The frame builder drops such an order
+before it reaches the MAC, so only the unit testbench presents one. The
+testbench in ``dv/unit/tx_link`` runs every transmitted block through the
+Clause 49 receive state machine of the receive PCS model.
+
 Arm to start block
 ~~~~~~~~~~~~~~~~~~
 

@@ -197,14 +197,22 @@ error block; nothing else appears. Start blocks put the start character in
 lane 0 (type 0x78) or lane 4 (type 0x33). A frame ended by an error block is
 never accepted by a receiver. The engine never leaves a frame open.
 
+Two more rules come from the Clause 49 receive state diagram, which looks one
+block ahead. The block after a terminate block is an idle, ordered-set or
+start block, never an error block, because the receiver would otherwise
+discard the frame that the terminate closes. The block after an error block
+is never a start block, because the receiver turns that start into error
+characters and drops its frame. An error block is only ever sent inside a
+frame, so a frame that is aborted before its start block leaves no block on
+the wire.
+
 Between frames the gap from the terminate character to the next start
 character is at least 12 bytes, counting the terminate character and the idle
 characters. With the last FCS byte in wire lane k of block n, a start in lane s
 of block m is allowed if ``8m + s - (8n + k + 1) >= 12``. An error block that
 ends a frame counts as a terminate character in lane 7, so at least one idle
-block follows it. A Clause 49 receiver drops a start block that comes straight
-after an error block. With the error block in block n, the earliest start is
-in lane 4 of block n+2 or in lane 0 of block n+3. A non-order frame starts in the
+block follows it. With the error block in block n, the earliest start is in
+lane 4 of block n+2 or in lane 0 of block n+3. A non-order frame starts in the
 earliest lane this allows. An order frame starts in the lane its
 template chooses (see `Templates`_), at the earliest block that allows it.
 

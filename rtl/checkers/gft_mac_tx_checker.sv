@@ -89,17 +89,23 @@ module gft_mac_tx_checker
     mactx_frame_start_ok[1] |-> !in_frame && !tail_pending && gap_bytes >= 4'd8)
   else $error("gft_mac_tx: lane 4 start offered with a gap of %0d", gap_bytes);
 
-  // A Clause 49 receiver turns a start block straight after an error block
-  // into errors
+  // Block order that a Clause 49 receiver accepts. It turns a start block
+  // straight after an error block into errors, and a terminate block that is
+  // not followed by an idle or start block as well.
   logic word_error;
+  logic word_term;
   logic word_start;
   logic error_loaded;
   logic error_before;
+  logic term_loaded;
 
   always_comb begin
     word_error = mactx_pcstx_xgmii.ctrl == 8'hff;
+    word_term  = 1'b0;
     for (int unsigned i = 0; i < 8; i++) begin
       word_error = word_error && mactx_pcstx_xgmii.data[8*i+:8] == GFT_CHAR_ERROR;
+      word_term  = word_term || (mactx_pcstx_xgmii.ctrl[i]
+                                 && mactx_pcstx_xgmii.data[8*i+:8] == GFT_CHAR_TERM);
     end
     word_start = mactx_pcstx_start
                  || (mactx_pcstx_xgmii.ctrl[0] && mactx_pcstx_xgmii.data[7:0] == GFT_CHAR_START)
@@ -110,9 +116,11 @@ module gft_mac_tx_checker
     if (!rst_n) begin
       error_loaded <= 1'b0;
       error_before <= 1'b0;
+      term_loaded  <= 1'b0;
     end else if (gbx_mactx_load) begin
       error_loaded <= !mactx_pcstx_start && word_error;
       error_before <= error_loaded;
+      term_loaded  <= !mactx_pcstx_start && word_term;
     end
   end
 
@@ -120,6 +128,11 @@ module gft_mac_tx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     gbx_mactx_load && error_loaded |-> !word_start)
   else $error("gft_mac_tx: start block right after an error block");
+
+  a_no_error_after_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gbx_mactx_load && term_loaded |-> mactx_pcstx_start || !word_error)
+  else $error("gft_mac_tx: error block right after a terminate block");
 
   a_tail_holds_preblock :
   assert property (@(posedge clk) disable iff (!rst_n) tail_pending |-> !mactx_frame_pop)

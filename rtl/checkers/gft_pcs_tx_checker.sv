@@ -49,14 +49,18 @@ module gft_pcs_tx_checker
     gbx_pcstx_request && !frame_open |-> !coded_data && !coded_term)
   else $error("gft_pcs_tx: block type %h outside a frame", coded_type);
 
-  // A Clause 49 receiver drops a start block that follows an error block
+  // A Clause 49 receiver drops a start block that follows an error block,
+  // and a terminate block that an error block follows
   logic error_sent;
+  logic term_sent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_sent <= 1'b0;
+      term_sent  <= 1'b0;
     end else if (gbx_pcstx_request) begin
       error_sent <= !start_sel && coded_error;
+      term_sent  <= !start_sel && coded_term;
     end
   end
 
@@ -64,6 +68,11 @@ module gft_pcs_tx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     gbx_pcstx_request && error_sent |-> !start_sel && !coded_start)
   else $error("gft_pcs_tx: start block right after an error block");
+
+  a_no_error_after_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gbx_pcstx_request && term_sent |-> start_sel || !coded_error)
+  else $error("gft_pcs_tx: error block right after a terminate block");
 
   c_error_in_frame :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -47,7 +47,8 @@ module gft_mac_tx
     SEND_DATA,
     SEND_LAST,
     SEND_TAIL,
-    SEND_ERROR
+    SEND_ERROR,
+    SEND_DROP
   } action_e;
 
   gft_preblock_t preblock;
@@ -131,7 +132,10 @@ module gft_mac_tx
         action = SEND_DATA;
       end
     end else if (frame_mactx_valid && preblock.sof && !preblock.mute && !fault && start_allowed) begin
-      action = preblock.error ? SEND_ERROR : SEND_START;
+      // A frame aborted before its start block ends without wire activity. An
+      // error block here could follow a terminate block, and a Clause 49
+      // receiver would then discard the frame that terminate closed.
+      action = preblock.error ? SEND_DROP : SEND_START;
     end else begin
       action = SEND_IDLE;
     end
@@ -245,7 +249,7 @@ module gft_mac_tx
   logic term_sent;
 
   assign term_sent = action == SEND_TAIL || (action == SEND_LAST && last_fits);
-  assign mactx_frame_end = gbx_mactx_load && (term_sent || action == SEND_ERROR);
+  assign mactx_frame_end = gbx_mactx_load && (term_sent || action == SEND_ERROR || action == SEND_DROP);
 
   // State update
   logic             in_frame_next;
@@ -277,7 +281,7 @@ module gft_mac_tx
         tail_pending_next = 1'b0;
         gap_next          = '0;
       end
-      SEND_IDLE: begin
+      SEND_IDLE, SEND_DROP: begin
         gap_next = gap_bytes >= GAP_FULL - GAP_W'(LANES) ? GAP_FULL : gap_bytes + GAP_W'(LANES);
       end
       default: ;

@@ -74,6 +74,12 @@ class TxLink:
         self.resetting = False
         self.prev_local = 0
         self.local_fault_seen = 0
+        self.rx_state = "INIT"   # Clause 49 receive state machine
+        self.rx_held = None      # block type waiting for its look-ahead
+        self.rx_open = False
+        self.rx_frames = 0
+        self.rx_rejects = []
+        self.dropped = 0         # frames aborted on their start pre-block
         self.last_end = None     # [kind of the block that ended the last frame, idle blocks since]
         self.starts = []         # (start lane, last_end) of every start block
 
@@ -81,7 +87,9 @@ class TxLink:
         self.queue.extend(make_preblocks(self.rng, frame, lane4, error_at, mute, bypass))
         if mute:
             return
-        if error_at is None:
+        if error_at == 0:
+            self.dropped += 1
+        elif error_at is None:
             self.expected.append(("T", bytes(frame)))
         else:
             self.expected.append(("E", error_at))
@@ -93,6 +101,29 @@ class TxLink:
         if len(self.errors) < 20:
             self.errors.append(f"cycle {self.cycle}: {text}")
 
+    # Clause 49 receiver, one block of look-ahead. A block that it turns into
+    # errors, other than an error block itself, is a sequence fault.
+    def receive(self, kind):
+        held, self.rx_held = self.rx_held, kind
+        if held is None:
+            return
+        state = pm.next_rx_state(self.rx_state, held, kind)
+        if state == "E" and held != "E":
+            if len(self.rx_rejects) < 20:
+                self.rx_rejects.append(f"cycle {self.cycle}: {held} block followed by {kind} "
+                                       f"rejected in receive state {self.rx_state}")
+        if state == "D" and held == "S":
+            self.rx_open = True
+        elif state != "D":
+            self.rx_frames += int(self.rx_open and state == "T")
+            self.rx_open = False
+        self.rx_state = state
+
+    def restart_receiver(self):
+        self.rx_state = "INIT"
+        self.rx_held = None
+        self.rx_open = False
+
     # Wire side
     def start_allowed(self, lane):
         return self.since_term is not None and self.since_term + lane >= MIN_GAP
@@ -103,12 +134,14 @@ class TxLink:
             self.fail(f"bad sync header {sync}")
         payload = self.descrambler.descramble(payload)
         if self.resetting:
+            self.restart_receiver()
             return
         if self.skip_blocks:
             self.skip_blocks -= 1
             return
         kind, ctrl, lanes = pm.decode(sync, payload)
         self.kinds.append(kind)
+        self.receive(kind)
         fault_lanes = [pm.SEQ, 0x00, 0x00, 0x02] + [pm.IDLE] * 4
         if self.in_frame:
             if kind == "D":
@@ -256,11 +289,14 @@ class TxLink:
 
     def check(self):
         assert not self.errors, "\n".join(self.errors)
+        assert not self.rx_rejects, "\n".join(self.rx_rejects)
         assert self.wire == self.expected, self.describe_mismatch()
         ends = sum(1 for kind, _ in self.wire)
-        assert self.frame_end_count == ends, f"frame_end {self.frame_end_count}, frames {ends}"
+        assert self.frame_end_count == ends + self.dropped, \
+            f"frame_end {self.frame_end_count}, frames {ends}, dropped {self.dropped}"
         terms = sum(1 for kind, _ in self.wire if kind == "T")
         assert self.event_frames == terms, f"mac_tx_frame {self.event_frames}, terminates {terms}"
+        assert self.rx_frames == terms, f"{self.rx_frames} frames received, {terms} terminated"
 
     def describe_mismatch(self):
         for i, (got, want) in enumerate(zip(self.wire, self.expected)):
@@ -513,3 +549,24 @@ async def test_start_after_error_10g(dut):
     """One idle block at least between an error block and the next start, at 10G in every phase."""
     for phase in range(5):
         await abort_then_start(dut, ten_g(phase), 71 + phase, start_clock=phase == 0)
+
+
+@cocotb.test()
+async def test_abort_before_start_after_terminate(dut):
+    """A frame aborted on its start pre-block right behind a frame that ends in
+    lane 0 leaves no block on the wire, so that frame's terminate block is
+    followed by an idle block, as a Clause 49 receiver needs."""
+    for pattern in ([1], ten_g(2)):
+        env = await setup(dut, 80, pattern, start_clock=pattern == [1])
+        for lane4 in (0, 1):
+            for aborted_lane4 in (0, 1):
+                # Last FCS byte in lane 7, terminate alone in lane 0 of the next block
+                length = 64 if lane4 else 60
+                assert make_preblocks(env.rng, bytes(length), lane4)[-1]["last_lane"] == 3
+                env.add_frame(pm.random_frame_bytes(env.rng, length), lane4)
+                env.add_frame(pm.random_frame_bytes(env.rng, 60), aborted_lane4, error_at=0)
+                env.add_frame(pm.random_frame_bytes(env.rng, 60), 1 - aborted_lane4)
+        await env.run_until_empty(4000)
+        env.check()
+        ends = [end[0] for _, end in env.starts if end]
+        assert "E" not in ends, "an error block reached the wire for a frame that never started"
