@@ -570,3 +570,40 @@ async def test_abort_before_start_after_terminate(dut):
         env.check()
         ends = [end[0] for _, end in env.starts if end]
         assert "E" not in ends, "an error block reached the wire for a frame that never started"
+
+
+def random_mixed(env, count):
+    """Random frames on both start paths, some aborted at any block or at the FCS tail, some muted."""
+    rng = env.rng
+    for _ in range(count):
+        length = rng.choice([60, 61, 63, 64, 67, 68, rng.randrange(60, 300)])
+        lane4 = rng.randrange(2)
+        bypass = rng.random() < 0.5
+        frame = pm.random_frame_bytes(rng, length)
+        blocks = make_preblocks(rng, frame, lane4, bypass=bypass)
+        pick = rng.random()
+        if pick < 0.1:
+            env.queue.extend(make_preblocks(rng, frame, lane4, mute=True))
+        elif pick < 0.2 and blocks[-1]["last_lane"] >= 3:
+            abort = dict(blocks[-1], sof=0, eof=0, error=1, tail_only=True)
+            env.queue.extend(blocks + [abort])
+            env.expected.append(("E", len(blocks)))
+        elif pick < 0.5:
+            # The bypass carries no error, so a frame aborted on its start block starts on the pre-block path
+            at = rng.randrange(len(blocks))
+            env.add_frame(frame, lane4, error_at=at, bypass=bypass and at > 0)
+        else:
+            env.add_frame(frame, lane4, bypass=bypass)
+        if rng.random() < 0.3:
+            env.add_gap(rng.randrange(1, 4))
+
+
+@cocotb.test()
+async def test_random_mixed(dut):
+    """Random frames, aborts, muted frames and both start paths at 25G and at 10G in two phases,
+    every block checked by the Clause 49 receiver."""
+    for index, pattern in enumerate(([1], ten_g(0), ten_g(4))):
+        env = await setup(dut, 90 + index, pattern, start_clock=index == 0)
+        random_mixed(env, 150)
+        await env.run_until_empty(200000)
+        env.check()
