@@ -171,9 +171,11 @@ were not found by a separate review of those changes. Top-level tests are in
        frame was lost until its RTO.
      - high
      - An error block counts as a terminate in lane 7, so an idle block
-       always comes before the next start. The transmit PCS checker asserts
-       that no start block follows an error block.
-     - transmit PCS checker in every top-level test, ``test_rxpcs_sequence``
+       always comes before the next start. The transmit MAC and PCS checkers
+       assert that no start block follows an error block.
+     - transmit MAC and PCS checkers in every top-level test,
+       ``test_rxpcs_sequence``, ``test_start_after_error_25g`` and
+       ``test_start_after_error_10g`` (``dv/unit/tx_link``)
    * - DR-23
      - A remove that waited for its session to become quiet kept
        ``SESSION_CMD`` busy, so a drain or freeze of another session waited
