@@ -288,6 +288,10 @@ module gft_mac_tx
     endcase
   end
 
+  // A reset can cut a frame, and a Clause 49 receiver then needs two idle
+  // blocks before the next start. The MAC still leaves reset ready to start,
+  // because no frame can be requested before the initialization sweep that
+  // follows every reset has ended.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_frame     <= 1'b0;
