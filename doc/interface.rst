@@ -487,10 +487,9 @@ cycles after the first take cycle at or after t (limit 3), in every phase of
 the request pattern. "Idle line" means no frame is on the wire and the gap
 rule allows a start in the order's lane in that block. Behind a frame on the
 wire the order starts at the first block the gap rule allows. The same holds
-behind an aborted frame, whose error block counts as a terminate character in
-lane 7. An order armed right after an abort can therefore be taken up to one
-block later than on an idle line in lane 4, and up to two blocks later in
-lane 0.
+behind an aborted frame. With its error block in block n, the order starts no
+earlier than lane 4 of block n+2 or lane 0 of block n+3 (see `Transmit`_), so
+an order armed right after an abort can be taken later than on an idle line.
 
 Late fields
 ~~~~~~~~~~~
