@@ -766,22 +766,27 @@ receive scale, which is less than one scale unit. The windows of all sessions
 together may exceed the 16 KiB buffer.
 
 A window update is judged each time the strategy takes a word from the payload
-stream. It is due when the session's right edge, ``rcv_nxt`` plus the window
-in bytes before scaling, then lies at least the smaller of the MSS and half of
-``RX_WINDOW`` beyond the right edge carried by the session's last frame whose
-terminate block was loaded (ACK number plus the window field shifted left by
-the receive scale). Until the session's first frame ends, that reference is
-``STG_RCV_NXT + RX_WINDOW`` of the activation. A frame that ends in an error
-block does not move the reference. When an update becomes due, the right edge
-of that moment becomes the reference, so the words taken while it waits for
-its frame do not make a second update due. The reference only moves right, so
-a frame built before that moment and ending after it leaves it. The update is
+stream. It is judged on the right edge the peer can be told, ``rcv_nxt`` plus
+the window rounded down to whole units of the receive scale (the window field
+shifted left by the scale). The update is due when that edge lies at least the
+smaller of the MSS and half of ``RX_WINDOW`` beyond the right edge carried by
+the session's last frame whose terminate block was loaded (ACK number plus the
+window field shifted left by the receive scale). Until the session's first
+frame ends, that reference is ``STG_RCV_NXT + RX_WINDOW`` of the activation. A
+frame that ends in an error block does not move the reference. When an update
+becomes due, the rounded right edge of that moment becomes the reference, so
+the words taken while it waits for its frame do not make a second update due.
+The reference only moves right, so a frame built before that moment and ending
+after it leaves it. The update is
 a pure ACK granted after it became due, and it becomes due at most 16 cycles
 after the transfer of the word. For example, with ``RX_WINDOW`` 8192 and MSS
 1460, a peer fills the window while ``stg_toe_rx_tready`` is low and gets an
 ACK carrying a window of 0. When the strategy then takes three packets of 500
 bytes, the update becomes due with the word that brings the bytes taken to
-1,460 or more, in the third packet.
+1,460 or more, in the third packet. At receive scale 14 with ``RX_WINDOW``
+32,768 the edge moves in steps of 16,384 bytes. After 6,000 bytes have
+arrived the frames carry a window field of 1, and the update becomes due with
+the word that frees the whole window, carrying a field of 2.
 
 Receive payload stream
 ----------------------

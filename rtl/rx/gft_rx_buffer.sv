@@ -420,6 +420,7 @@ module gft_rx_buffer
   logic                             measure_q;
   logic         [GFT_SESSION_W-1:0] measure_session_q;
   logic signed  [      AVAIL_W-1:0] measure_gain_q;
+  logic signed  [      AVAIL_W-1:0] measure_told_q;
   logic         [             15:0] measure_threshold_q;
 
   assign advance = tcprx_rxbuf_req.advance;
@@ -429,9 +430,10 @@ module gft_rx_buffer
   // with the base edge in the cycle after the frame end and applied in the
   // next, as a gain, so that the per-session update stays one sum. The base
   // edge does not move with rcv_nxt, so the gain stays right across that
-  // cycle. An update that fires stands for the window it will carry, so the
-  // words drained while it waits for its frame do not fire it again, and the
-  // base only moves right, so a frame built before it leaves it.
+  // cycle. An update that fires stands for the window it will carry, rounded
+  // down to the receive scale, so the words drained while it waits for its
+  // frame do not fire it again, and the base only moves right, so a frame
+  // built before it leaves it.
   logic signed [AVAIL_W-1:0] base_next[GFT_SESSIONS];
   logic signed [AVAIL_W-1:0] sent_gain;
   logic signed [AVAIL_W-1:0] sent_gain_q;
@@ -454,19 +456,23 @@ module gft_rx_buffer
     end
   end
 
+  logic signed [AVAIL_W-1:0] update_base;
+
+  assign update_base = measure_told_q + size_delta_q
+      - ((advance.valid && advance.select[measure_session_q]) ? AVAIL_W'(advance.bytes) : '0);
+
   always_comb begin
     for (int session = 0; session < GFT_SESSIONS; session++) begin
-      logic signed [AVAIL_W-1:0] from;
       logic signed [AVAIL_W-1:0] gain;
-      from = base_q[session];
       gain = '0;
-      if (update && measure_session_q == GFT_SESSION_W'(session)) begin
-        from = avail_q[session];
-      end else if (sent_apply_q && sent_apply_session_q == GFT_SESSION_W'(session)) begin
+      if (sent_apply_q && sent_apply_session_q == GFT_SESSION_W'(session)) begin
         gain = sent_gain_q;
       end
-      base_next[session] = from + gain + size_delta_q
+      base_next[session] = base_q[session] + gain + size_delta_q
           - ((advance.valid && advance.select[session]) ? AVAIL_W'(advance.bytes) : '0);
+      if (update && measure_session_q == GFT_SESSION_W'(session)) begin
+        base_next[session] = update_base;
+      end
     end
   end
 
@@ -502,12 +508,21 @@ module gft_rx_buffer
   // carried, or the last update stood for. We keep that edge as a window
   // against the current rcv_nxt, so base follows every advance of rcv_nxt.
   // The gain is measured in one cycle and compared in the next.
-  assign check_gain = avail_q[check_session_q] - base_q[check_session_q];
+  //
+  // The gain is taken on the window rounded down to the receive scale, the
+  // one the peer can be told. It can then be negative by up to one scale unit,
+  // because the base is not a whole number of units once rcv_nxt has moved,
+  // so the compare must stay signed.
+  logic [AVAIL_W-1:0] check_unit_mask_q;
+  logic signed [AVAIL_W-1:0] check_told;
+
+  assign check_told = avail_q[check_session_q] & check_unit_mask_q;
+  assign check_gain = check_told - base_q[check_session_q];
   assign check_threshold = (16'(sess_rxbuf_cfg[check_session_q].mss) < size_q >> 1)
                            ? 16'(sess_rxbuf_cfg[check_session_q].mss)
                            : size_q >> 1;
   // The word measured right after an update still saw the old base
-  assign update = measure_q && measure_gain_q >= AVAIL_W'(measure_threshold_q)
+  assign update = measure_q && measure_gain_q >= $signed(AVAIL_W'(measure_threshold_q))
       && !(rxbuf_tcptx_window_update && rxbuf_tcptx_window_session == measure_session_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -523,8 +538,10 @@ module gft_rx_buffer
       measure_q <= 1'b0;
       measure_session_q <= '0;
       measure_gain_q <= '0;
+      measure_told_q <= '0;
       measure_threshold_q <= '0;
       check_session_q <= '0;
+      check_unit_mask_q <= '1;
       sent_q <= 1'b0;
       sent_session_q <= '0;
       sent_edge_q <= '0;
@@ -546,9 +563,13 @@ module gft_rx_buffer
       drained_last_q <= drain_valid && drain_last;
       check_q <= drained_q;
       check_session_q <= drained_session_q;
+      check_unit_mask_q <= {AVAIL_W{1'b1}} << sess_rxbuf_cfg[drained_session_q].rcv_scale;
       measure_q <= check_q;
       measure_session_q <= check_session_q;
       measure_gain_q <= check_gain;
+      // The rounded window as a base against the rcv_nxt of the next cycle
+      measure_told_q <= check_told + size_delta_q
+          - ((advance.valid && advance.select[check_session_q]) ? AVAIL_W'(advance.bytes) : '0);
       measure_threshold_q <= check_threshold;
       rxbuf_tcptx_window_update <= update;
       rxbuf_tcptx_window_session <= measure_session_q;

@@ -344,8 +344,8 @@ async def test_full_buffer(dut):
 
 @watchdog(100000)
 async def test_window_scale(dut):
-    """Windows at receive scale 0 and 14, window updates and a change of size."""
-    rx = Receiver(dut, rx_window=40000, seed=23)
+    """Windows at receive scale 0 and 14, window updates on the rounded window and a change of size."""
+    rx = Receiver(dut, rx_window=32768, seed=23)
     await rx.start()
     rx.tready_rate = 0.0
     await rx.activate(2, 0xFFFFF000, scale=0, mss=536)
@@ -357,11 +357,13 @@ async def test_window_scale(dut):
     for s in (2, 9):
         avail = rx.rx_window - rx.queued[s]
         assert await rx.window(s) == (avail >> rx.scale[s], avail)
+        await send_frame_end(rx, s)
     assert rx.updates == []
+    # At scale 14 the told edge moves from one unit to two only when the whole window is free
     await rx.drain()
-    assert 2 in rx.updates and 9 in rx.updates, rx.updates
+    assert 2 in rx.updates and rx.updates.count(9) == 1, f"updates {rx.updates.count(2)} for 2, {rx.updates.count(9)} for 9"
     for s in (2, 9):
-        assert await rx.window(s) == (40000 >> rx.scale[s], 40000)
+        assert await rx.window(s) == (32768 >> rx.scale[s], 32768)
     rx.rx_window = 20000
     dut.rx_window.value = 20000
     await rx.tick(3)
@@ -431,9 +433,10 @@ async def take_packets(rx, count):
 
 
 async def send_frame_end(rx, session, errored=False):
-    """A frame of the session ends carrying the right edge of this moment."""
+    """A frame of the session ends carrying the right edge of this moment, rounded to the receive scale."""
     dut = rx.dut
-    edge = (rx.rcv_nxt[session] + max(0, rx.rx_window - rx.queued[session])) & MASK32
+    told = (max(0, rx.rx_window - rx.queued[session]) >> rx.scale[session]) << rx.scale[session]
+    edge = (rx.rcv_nxt[session] + told) & MASK32
     dut.end_valid.value = 1
     dut.end_session.value = session
     dut.end_errored.value = int(errored)
@@ -488,3 +491,23 @@ async def test_window_update_against_sent_edge(dut):
     await take_packets(rx, 2)
     assert rx.updates == [session], f"errored frame moved the edge: {rx.updates}"
     await rx.check([session])
+
+
+@watchdog(30000)
+async def test_window_update_rounded_base(dut):
+    """At scale 4 an arrival leaves the base off the unit grid, and the rounded gain is then negative.
+
+    The first words taken after the arrival must not make an update due, and the whole packet
+    makes exactly one.
+    """
+    rx = Receiver(dut, rx_window=8192, seed=27)
+    await rx.start()
+    rx.tready_rate = 0.0
+    session = 5
+    await rx.activate(session, 0x2000, scale=4, mss=536)
+    await rx.segment(session, rx.rcv_nxt[session], bytes(k & 0xFF for k in range(636)))
+    await rx.tick(10)
+    assert rx.updates == []
+    await take_packets(rx, 1)
+    assert rx.updates == [session], f"updates for one packet of 636 bytes: {rx.updates}"
+    assert await rx.window(session) == (8192 >> 4, 8192)
