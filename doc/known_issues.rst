@@ -18,8 +18,13 @@ Failing tests and surviving faults
 
    * - Item
      - Reason
-   * - None at present
-     - The last ``make test`` and ``make mutants`` runs are in the README.
+   * - ``test_dr_rx.test_rx_window_scale``
+     - The test expects a window update at receive scale 14 after the
+       strategy drains 8,192 bytes with ``RX_WINDOW`` 65,535. Every ACK
+       before the drain carried window field 3, and the drained window gives
+       field 3 as well, so under the rule that judges updates on the rounded
+       window no update is due, and one would repeat the previous ACK. The
+       test's expectation is still the one of the byte rule.
 
 Targets and checks not met or not run
 -------------------------------------
