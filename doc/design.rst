@@ -415,6 +415,25 @@ ending later does not fire it again. The first design reset the base at every
 data arrival, which sent needless updates when the ACK for the data carried a
 larger window and missed updates when it carried a smaller one.
 
+Updates are judged on the window rounded down to the receive scale, because at
+scale 14 a gain in bytes often leaves the field unchanged and the update is
+wasted. The base is then off the unit grid after an arrival, so the rounded
+gain can be negative by up to one unit, and its compare must be signed. An
+unsigned compare took such a gain for a large one and sent an update on the
+first word taken.
+
+The window field follows every drained word, so a duplicate ACK would carry
+a larger window than the ACK before it whenever the strategy drained in
+between, and the peer would not count it. The window accounting
+(``gft_rx_window``) therefore keeps, per session, the field of the last frame
+that ended with the current ``rcv_nxt``, taken from the frame end report. A
+segment that is owed a duplicate ACK sets a hold, which switches the field to
+the kept one and stops the update judgement until ``rcv_nxt`` moves. The
+frame builder reports a frame's end before it builds the next one, so a frame
+that was on the wire when the hold began still sets the field before the first
+duplicate is built. The kept fields took the receive buffer past the cell
+limit of one layout run, so the window accounting became a unit of its own.
+
 Session teardown
 ----------------
 

@@ -772,8 +772,9 @@ shifted left by the scale). The update is due when that edge lies at least the
 smaller of the MSS and half of ``RX_WINDOW`` beyond the right edge carried by
 the session's last frame whose terminate block was loaded (ACK number plus the
 window field shifted left by the receive scale). Until the session's first
-frame ends, that reference is ``STG_RCV_NXT + RX_WINDOW`` of the activation. A
-frame that ends in an error block does not move the reference. When an update
+frame ends, that reference is ``STG_RCV_NXT`` plus ``RX_WINDOW`` rounded down
+the same way, as of the activation. A frame that ends in an error block does
+not move the reference. When an update
 becomes due, the rounded right edge of that moment becomes the reference, so
 the words taken while it waits for its frame do not make a second update due.
 The reference only moves right, so a frame built before that moment and ending
@@ -787,6 +788,24 @@ bytes, the update becomes due with the word that brings the bytes taken to
 32,768 the edge moves in steps of 16,384 bytes. After 6,000 bytes have
 arrived the frames carry a window field of 1, and the update becomes due with
 the word that frees the whole window, carrying a field of 2.
+
+A peer counts an ACK as a duplicate only if its window equals that of the ACK
+before it (RFC 5681, section 2). From a segment that makes a duplicate ACK due
+(`Transmit scheduling`_) until ``rcv_nxt`` next advances, every frame of the
+session carries the window field of the session's last frame whose terminate
+block was loaded, and no window update is judged, so the right edge stays
+where the peer last saw it. A frame built before the segment and ending after
+it sets the field for the frames built later, because it reaches the peer
+first. When that last frame carried an older ACK number, the first duplicate
+ACK is a new ACK to the peer anyway, and the frames carry the window field of
+the cycle the duplicate ACK became due. A window update that became due before
+the segment and has not gone out yet carries the held field too, and counts as
+a duplicate ACK. The bytes taken meanwhile are advertised by the ACK of the
+advance. A write that changes ``RX_WINDOW`` ends the hold. For example, with
+``RX_WINDOW`` 8192, a session whose last ACK carried a window of 4192 gets a
+segment past a hole after the strategy has taken 1,000 bytes. The duplicate
+ACKs carry 4192, not 5192, however many bytes the strategy takes, and the ACK
+that follows the filled hole carries the whole opening.
 
 Receive payload stream
 ----------------------

@@ -95,12 +95,6 @@ Features not built and weaknesses
        arrives, so a field in the same block after the compensation field
        could be served, but the frame builder and the template check do not
        allow it yet. The range tests cover the latest legal position.
-   * - Window of a duplicate ACK
-     - A duplicate ACK carries the current receive window. If the strategy
-       drained bytes since the last ACK, the first duplicate carries another
-       window, and a peer that follows RFC 5681 does not count it, so the
-       peer may need a fourth out-of-order segment before it retransmits. The
-       duplicate-ACK tests settle the window first.
    * - Start block after an error block
      - The transmitter may send a start block in lane 4 right after the error
        block that ends an aborted frame. The Clause 49 receive state machine

@@ -14,6 +14,7 @@ module gft_rx_buffer_checker
     /* verilator lint_on UNUSEDSIGNAL */
     input logic             [             31:0] tcprx_rxbuf_rcv_nxt[GFT_SESSIONS],
     input logic             [             15:0] rxbuf_all_window   [GFT_SESSIONS],
+    input logic             [ GFT_SESSIONS-1:0] window_hold,
     input logic             [  GFT_RX_CELL_W:0] ring_head_q,
     input logic             [  GFT_RX_CELL_W:0] ring_spec_q,
     input logic             [  GFT_RX_CELL_W:0] ring_tail_q,
@@ -126,6 +127,9 @@ module gft_rx_buffer_checker
 
   // Right edge of every session. The window register follows a change of
   // scale or size one cycle late, so two cycles after one are not checked.
+  // In a duplicate ACK hold the field is the one the last frame carried,
+  // which can lie below a window that no frame has carried, so a held
+  // session is checked only once the hold ends.
   for (genvar session = 0; session < GFT_SESSIONS; session++) begin : g_edge
     logic [31:0] edge_now;
     logic [31:0] edge_q;
@@ -154,7 +158,7 @@ module gft_rx_buffer_checker
     a_edge_not_left :
     assert property (@(posedge clk) disable iff (!rst_n) ready && !changed && !changed_q && !$past(
         changed_q
-    ) |-> !moved[31] || (-moved) < unit)
+    ) && !window_hold[session] |-> !moved[31] || (-moved) < unit)
     else
       $error(
           "gft_rx_buffer: right edge of session %0d moved from %h to %h", session, edge_q, edge_now
@@ -178,6 +182,7 @@ bind gft_rx_buffer gft_rx_buffer_checker u_rx_buffer_checker (
     .sess_rxbuf_op      (sess_rxbuf_op),
     .tcprx_rxbuf_rcv_nxt(tcprx_rxbuf_rcv_nxt),
     .rxbuf_all_window   (rxbuf_all_window),
+    .window_hold        (window_hold),
     .ring_head_q        (ring_head_q),
     .ring_spec_q        (ring_spec_q),
     .ring_tail_q        (ring_tail_q),

@@ -24,10 +24,7 @@ module gft_rx_buffer
     input tcprx_rxbuf_t tcprx_rxbuf_req,
     output rxbuf_tcprx_t rxbuf_tcprx_status,
     input logic [31:0] tcprx_rxbuf_rcv_nxt[GFT_SESSIONS],
-    // Only the frame kind, outcome, session and right edge are read
-    /* verilator lint_off UNUSEDSIGNAL */
     input gft_frame_end_t frame_rxbuf_frame_end,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [             15:0] rxbuf_all_window          [GFT_SESSIONS],
     output logic                     rxbuf_tcptx_window_update,
@@ -47,7 +44,7 @@ module gft_rx_buffer
   localparam int unsigned RAM_ADDR_W = $clog2(RXP_RAM_DEPTH);
   localparam int unsigned RING_W = GFT_RX_CELL_W + 1;
   localparam int unsigned QUEUE_LEVEL_W = $clog2(RXP_QUEUE_DEPTH) + 1;
-  localparam int unsigned AVAIL_W = 18;
+  localparam int unsigned AVAIL_W = RXP_AVAIL_W;
 
   // Initialization sweep
   logic [RING_W-1:0] sweep_q;
@@ -395,7 +392,6 @@ module gft_rx_buffer
   // Window accounting. The size from the registers and the drained bytes
   // enter a cycle late, which only delays the window opening, to keep the
   // input paths out of the per-session adders.
-  rxp_advance_t                     advance;
   logic         [             15:0] size_q;
   logic signed  [      AVAIL_W-1:0] size_delta_q;
   logic                             drained_q;
@@ -403,127 +399,12 @@ module gft_rx_buffer
   logic         [ GFT_SESSIONS-1:0] drained_select_q;
   logic         [              3:0] drained_bytes_q;
   logic                             drained_last_q;
-  logic signed  [      AVAIL_W-1:0] avail_q             [GFT_SESSIONS];
-  logic signed  [      AVAIL_W-1:0] avail_next          [GFT_SESSIONS];
-  logic signed  [      AVAIL_W-1:0] base_q              [GFT_SESSIONS];
-  logic         [             15:0] window_q            [GFT_SESSIONS];
   logic         [              7:0] segments_q          [GFT_SESSIONS];
-  logic         [ GFT_SESSIONS-1:0] activate;
-  logic                             check_q;
-  logic         [GFT_SESSION_W-1:0] check_session_q;
-  logic signed  [      AVAIL_W-1:0] check_gain;
-  logic         [             15:0] check_threshold;
-  logic                             update;
-  logic                             sent_q;
-  logic         [GFT_SESSION_W-1:0] sent_session_q;
-  logic         [      AVAIL_W-1:0] sent_edge_q;
-  logic                             measure_q;
-  logic         [GFT_SESSION_W-1:0] measure_session_q;
-  logic signed  [      AVAIL_W-1:0] measure_gain_q;
-  logic signed  [      AVAIL_W-1:0] measure_told_q;
-  logic         [             15:0] measure_threshold_q;
-
-  assign advance = tcprx_rxbuf_req.advance;
-
-  // Window base: the sent edge less rcv_nxt, moved like avail by the advance
-  // of rcv_nxt and by a change of the window size. A sent edge is compared
-  // with the base edge in the cycle after the frame end and applied in the
-  // next, as a gain, so that the per-session update stays one sum. The base
-  // edge does not move with rcv_nxt, so the gain stays right across that
-  // cycle. An update that fires stands for the window it will carry, rounded
-  // down to the receive scale, so the words drained while it waits for its
-  // frame do not fire it again, and the base only moves right, so a frame
-  // built before it leaves it.
-  logic signed [AVAIL_W-1:0] base_next[GFT_SESSIONS];
-  logic signed [AVAIL_W-1:0] sent_gain;
-  logic signed [AVAIL_W-1:0] sent_gain_q;
-  logic                      sent_apply_q;
-  logic [GFT_SESSION_W-1:0]  sent_apply_session_q;
-
-  assign sent_gain = $signed(sent_edge_q - tcprx_rxbuf_rcv_nxt[sent_session_q][AVAIL_W-1:0]
-                             - base_q[sent_session_q] - size_delta_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sent_gain_q <= '0;
-      sent_apply_q <= 1'b0;
-      sent_apply_session_q <= '0;
-    end else begin
-      sent_gain_q <= sent_gain;
-      sent_apply_q <= sent_q && (sent_gain > 0)
-          && !(update && measure_session_q == sent_session_q);
-      sent_apply_session_q <= sent_session_q;
-    end
-  end
-
-  logic signed [AVAIL_W-1:0] update_base;
-
-  assign update_base = measure_told_q + size_delta_q
-      - ((advance.valid && advance.select[measure_session_q]) ? AVAIL_W'(advance.bytes) : '0);
-
-  always_comb begin
-    for (int session = 0; session < GFT_SESSIONS; session++) begin
-      logic signed [AVAIL_W-1:0] gain;
-      gain = '0;
-      if (sent_apply_q && sent_apply_session_q == GFT_SESSION_W'(session)) begin
-        gain = sent_gain_q;
-      end
-      base_next[session] = base_q[session] + gain + size_delta_q
-          - ((advance.valid && advance.select[session]) ? AVAIL_W'(advance.bytes) : '0);
-      if (update && measure_session_q == GFT_SESSION_W'(session)) begin
-        base_next[session] = update_base;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int session = 0; session < GFT_SESSIONS; session++) begin
-      activate[session] = sess_rxbuf_op.valid && sess_rxbuf_op.cmd == GFT_CMD_ACTIVATE
-                          && sess_rxbuf_op.session == GFT_SESSION_W'(session);
-      avail_next[session] = avail_q[session] + size_delta_q;
-      if (advance.valid && advance.select[session]) begin
-        avail_next[session] = avail_next[session] - AVAIL_W'(advance.bytes);
-      end
-      if (drained_select_q[session]) begin
-        avail_next[session] = avail_next[session] + AVAIL_W'(drained_bytes_q);
-      end
-      if (activate[session]) begin
-        avail_next[session] = AVAIL_W'(size_q);
-      end
-    end
-  end
-
-  function automatic logic [15:0] scaled_window(input logic signed [AVAIL_W-1:0] avail,
-                                                input logic [3:0] scale);
-    logic [AVAIL_W-1:0] shifted;
-    if (avail < 0) begin
-      return '0;
-    end
-    shifted = $unsigned(avail) >> scale;
-    return (shifted > AVAIL_W'(16'hffff)) ? 16'hffff : shifted[15:0];
-  endfunction
-
-  // A window update is due when draining has opened the window by
-  // min(MSS, RX_WINDOW / 2) beyond the right edge that the last frame sent
-  // carried, or the last update stood for. We keep that edge as a window
-  // against the current rcv_nxt, so base follows every advance of rcv_nxt.
-  // The gain is measured in one cycle and compared in the next.
-  //
-  // The gain is taken on the window rounded down to the receive scale, the
-  // one the peer can be told. It can then be negative by up to one scale unit,
-  // because the base is not a whole number of units once rcv_nxt has moved,
-  // so the compare must stay signed.
-  logic [AVAIL_W-1:0] check_unit_mask_q;
-  logic signed [AVAIL_W-1:0] check_told;
-
-  assign check_told = avail_q[check_session_q] & check_unit_mask_q;
-  assign check_gain = check_told - base_q[check_session_q];
-  assign check_threshold = (16'(sess_rxbuf_cfg[check_session_q].mss) < size_q >> 1)
-                           ? 16'(sess_rxbuf_cfg[check_session_q].mss)
-                           : size_q >> 1;
-  // The word measured right after an update still saw the old base
-  assign update = measure_q && measure_gain_q >= $signed(AVAIL_W'(measure_threshold_q))
-      && !(rxbuf_tcptx_window_update && rxbuf_tcptx_window_session == measure_session_q);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the checker, which skips the edge check in a hold
+  logic         [ GFT_SESSIONS-1:0] window_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [GFT_SESSIONS-1:0][15:0] window_bytes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -534,23 +415,7 @@ module gft_rx_buffer
       drained_select_q <= '0;
       drained_bytes_q <= '0;
       drained_last_q <= 1'b0;
-      check_q <= 1'b0;
-      measure_q <= 1'b0;
-      measure_session_q <= '0;
-      measure_gain_q <= '0;
-      measure_told_q <= '0;
-      measure_threshold_q <= '0;
-      check_session_q <= '0;
-      check_unit_mask_q <= '1;
-      sent_q <= 1'b0;
-      sent_session_q <= '0;
-      sent_edge_q <= '0;
-      rxbuf_tcptx_window_update <= 1'b0;
-      rxbuf_tcptx_window_session <= '0;
       for (int session = 0; session < GFT_SESSIONS; session++) begin
-        avail_q[session] <= '0;
-        base_q[session] <= '0;
-        window_q[session] <= '0;
         segments_q[session] <= '0;
       end
     end else begin
@@ -561,32 +426,7 @@ module gft_rx_buffer
       drained_select_q <= drain_valid ? rxp_select(drain_session) : '0;
       drained_bytes_q <= drain_bytes;
       drained_last_q <= drain_valid && drain_last;
-      check_q <= drained_q;
-      check_session_q <= drained_session_q;
-      check_unit_mask_q <= {AVAIL_W{1'b1}} << sess_rxbuf_cfg[drained_session_q].rcv_scale;
-      measure_q <= check_q;
-      measure_session_q <= check_session_q;
-      measure_gain_q <= check_gain;
-      // The rounded window as a base against the rcv_nxt of the next cycle
-      measure_told_q <= check_told + size_delta_q
-          - ((advance.valid && advance.select[check_session_q]) ? AVAIL_W'(advance.bytes) : '0);
-      measure_threshold_q <= check_threshold;
-      rxbuf_tcptx_window_update <= update;
-      rxbuf_tcptx_window_session <= measure_session_q;
-      // Sent edges are taken a cycle late. The edge is absolute, so the
-      // rcv_nxt of the next cycle gives the same window base.
-      sent_q <= frame_rxbuf_frame_end.valid && !frame_rxbuf_frame_end.errored
-                && !frame_rxbuf_frame_end.flushed && (frame_rxbuf_frame_end.kind != GFT_FRAME_HOST);
-      sent_session_q <= frame_rxbuf_frame_end.session;
-      sent_edge_q <= frame_rxbuf_frame_end.right_edge[AVAIL_W-1:0];
       for (int session = 0; session < GFT_SESSIONS; session++) begin
-        avail_q[session]  <= avail_next[session];
-        window_q[session] <= scaled_window(avail_next[session], sess_rxbuf_cfg[session].rcv_scale);
-        if (activate[session]) begin
-          base_q[session] <= AVAIL_W'(size_q);
-        end else begin
-          base_q[session] <= base_next[session];
-        end
         if (queue_push && !queue_push_desc.discard
             && queue_push_desc.session == GFT_SESSION_W'(session)) begin
           if (!(drained_last_q && drained_session_q == GFT_SESSION_W'(session))) begin
@@ -599,12 +439,27 @@ module gft_rx_buffer
     end
   end
 
-  always_comb begin
-    for (int session = 0; session < GFT_SESSIONS; session++) begin
-      rxbuf_all_window[session] = window_q[session];
-      rxbuf_tcprx_status.avail[session] = scaled_window(avail_q[session], 4'd0);
-    end
-  end
+  gft_rx_window u_window (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .window_size          (size_q),
+      .window_size_delta    (size_delta_q),
+      .sess_rxbuf_cfg       (sess_rxbuf_cfg),
+      .sess_rxbuf_op        (sess_rxbuf_op),
+      .advance              (tcprx_rxbuf_req.advance),
+      .duplicate            (tcprx_rxbuf_req.duplicate),
+      .tcprx_rxbuf_rcv_nxt  (tcprx_rxbuf_rcv_nxt),
+      .frame_end            (frame_rxbuf_frame_end),
+      .drained              (drained_q),
+      .drained_session      (drained_session_q),
+      .drained_select       (drained_select_q),
+      .drained_bytes        (drained_bytes_q),
+      .window_field         (rxbuf_all_window),
+      .window_bytes         (window_bytes),
+      .window_hold          (window_hold),
+      .window_update        (rxbuf_tcptx_window_update),
+      .window_update_session(rxbuf_tcptx_window_session)
+  );
 
   // Queued payload, reached held segments and segments still being decided
   assign rxbuf_sess_busy = segments_busy | ooo_busy | tcprx_rxbuf_req.pending;
@@ -622,6 +477,7 @@ module gft_rx_buffer
     rxbuf_tcprx_status.ooo_ok = ooo_probe_ok;
     rxbuf_tcprx_status.held = ooo_held;
     rxbuf_tcprx_status.release_req = ooo_release_req;
+    rxbuf_tcprx_status.avail = window_bytes;
   end
 
   always_comb begin

@@ -4,6 +4,8 @@ package gft_rxp_pkg;
 
   // Payload bytes of one segment, at most 1460
   localparam int unsigned RXP_LEN_W = 11;
+  // Window in bytes, signed, with room for a change of RX_WINDOW
+  localparam int unsigned RXP_AVAIL_W = 18;
   localparam int unsigned RXP_IP_MTU = 1500;
 
   // Frame byte positions
@@ -83,6 +85,8 @@ package gft_rxp_pkg;
     // Sessions with a segment past its state check and not yet written.
     // They count as busy, so a remove cannot slip in between.
     logic [GFT_SESSIONS-1:0] pending;
+    // Session owed a duplicate ACK by the segment decided now
+    logic [GFT_SESSIONS-1:0] duplicate;
   } tcprx_rxbuf_t;
 
   // Held segment that rcv_nxt has reached

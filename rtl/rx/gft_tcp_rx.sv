@@ -118,7 +118,9 @@ module gft_tcp_rx
           advance: decide_rxbuf_advance,
           release_grant: decide_rxbuf_release_grant,
           release_done: decide_rxbuf_release_done,
-          pending: decide_rxbuf_pending
+          pending: decide_rxbuf_pending,
+          duplicate: (tcprx_tcptx_ack_request.valid && tcprx_tcptx_ack_request.duplicate)
+              ? rxp_select(tcprx_tcptx_ack_request.session) : '0
       };
 
 endmodule

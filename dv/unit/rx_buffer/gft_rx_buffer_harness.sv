@@ -42,10 +42,14 @@ module gft_rx_buffer_harness
     input logic [    RXP_LEN_W-1:0] advance_bytes,
     input logic [             31:0] rcv_nxt_value,
 
+    input logic                     duplicate_valid,
+    input logic [GFT_SESSION_W-1:0] duplicate_session,
+
     input logic                     end_valid,
     input logic [GFT_SESSION_W-1:0] end_session,
     input logic                     end_errored,
     input logic [             31:0] end_right_edge,
+    input logic [             31:0] end_ack,
 
     input logic                 release_grant,
     input logic                 release_done_valid,
@@ -99,6 +103,7 @@ module gft_rx_buffer_harness
     frame_end.session = end_session;
     frame_end.errored = end_errored;
     frame_end.right_edge = end_right_edge;
+    frame_end.ack = end_ack;
   end
 
   always_comb begin
@@ -135,6 +140,7 @@ module gft_rx_buffer_harness
         bytes: advance_bytes
     };
     req.release_grant = release_grant;
+    req.duplicate = duplicate_valid ? rxp_select(duplicate_session) : '0;
     req.release_done = '{
         valid: release_done_valid,
         covered: release_done_covered,

@@ -62,7 +62,8 @@ class Receiver:
                      "advance_valid", "advance_session", "advance_bytes", "rcv_nxt_value",
                      "release_grant", "release_done_valid", "release_done_covered",
                      "release_done_trim", "rx_tready", "read_session", "end_valid", "end_session",
-                     "end_errored", "end_right_edge"):
+                     "end_errored", "end_right_edge", "end_ack", "duplicate_valid",
+                     "duplicate_session"):
             getattr(dut, name).value = 0
         dut.rx_window.value = self.rx_window
         dut.rst_n.value = 0
@@ -277,6 +278,13 @@ class Receiver:
         await self.tick()
         return read(self.dut.read_window), read(self.dut.read_avail)
 
+    async def duplicate(self, session):
+        """The receiver owes the session a duplicate ACK."""
+        self.dut.duplicate_valid.value = 1
+        self.dut.duplicate_session.value = session
+        await self.tick()
+        self.dut.duplicate_valid.value = 0
+
     async def check(self, sessions):
         await self.drain()
         assert self.seen == self.expected, f"stream {self.seen} expected {self.expected}"
@@ -345,7 +353,7 @@ async def test_full_buffer(dut):
 @watchdog(100000)
 async def test_window_scale(dut):
     """Windows at receive scale 0 and 14, window updates on the rounded window and a change of size."""
-    rx = Receiver(dut, rx_window=32768, seed=23)
+    rx = Receiver(dut, rx_window=40000, seed=23)
     await rx.start()
     rx.tready_rate = 0.0
     await rx.activate(2, 0xFFFFF000, scale=0, mss=536)
@@ -359,11 +367,11 @@ async def test_window_scale(dut):
         assert await rx.window(s) == (avail >> rx.scale[s], avail)
         await send_frame_end(rx, s)
     assert rx.updates == []
-    # At scale 14 the told edge moves from one unit to two only when the whole window is free
+    # At scale 14 the told edge moves from one unit to two only once 32,768 bytes are free
     await rx.drain()
     assert 2 in rx.updates and rx.updates.count(9) == 1, f"updates {rx.updates.count(2)} for 2, {rx.updates.count(9)} for 9"
     for s in (2, 9):
-        assert await rx.window(s) == (32768 >> rx.scale[s], 32768)
+        assert await rx.window(s) == (40000 >> rx.scale[s], 40000)
     rx.rx_window = 20000
     dut.rx_window.value = 20000
     await rx.tick(3)
@@ -432,11 +440,14 @@ async def take_packets(rx, count):
     await rx.tick(30)
 
 
-async def send_frame_end(rx, session, errored=False):
-    """A frame of the session ends carrying the right edge of this moment, rounded to the receive scale."""
+async def send_frame_end(rx, session, errored=False, window=None, ack=None):
+    """A frame of the session ends carrying the ACK number and window field of this moment, or the given ones."""
     dut = rx.dut
-    told = (max(0, rx.rx_window - rx.queued[session]) >> rx.scale[session]) << rx.scale[session]
-    edge = (rx.rcv_nxt[session] + told) & MASK32
+    if window is None:
+        window = max(0, rx.rx_window - rx.queued[session]) >> rx.scale[session]
+    ack = rx.rcv_nxt[session] if ack is None else ack
+    edge = (ack + (window << rx.scale[session])) & MASK32
+    dut.end_ack.value = ack
     dut.end_valid.value = 1
     dut.end_session.value = session
     dut.end_errored.value = int(errored)
@@ -510,4 +521,62 @@ async def test_window_update_rounded_base(dut):
     assert rx.updates == []
     await take_packets(rx, 1)
     assert rx.updates == [session], f"updates for one packet of 636 bytes: {rx.updates}"
-    assert await rx.window(session) == (8192 >> 4, 8192)
+    await rx.check([session])
+
+
+@watchdog(60000)
+async def test_window_held_for_duplicates(dut):
+    """While a duplicate ACK is owed, the field is the one of the last frame sent, and no update is judged."""
+    rx = Receiver(dut, rx_window=8192, seed=28)
+    await rx.start()
+    rx.tready_rate = 0.0
+    session = 6
+    await rx.activate(session, 0x4000, mss=1460)
+    for number in range(8):
+        await rx.segment(session, rx.rcv_nxt[session], bytes((number + k) & 0xFF for k in range(500)))
+    assert await rx.window(session) == (4192, 4192)
+    await send_frame_end(rx, session)
+
+    # 1,000 bytes taken are short of the threshold: the field follows them, no update
+    await take_packets(rx, 2)
+    assert rx.updates == []
+    assert await rx.window(session) == (5192, 5192)
+
+    # A held segment owes a duplicate ACK: the field goes back to the last frame's
+    hole = rx.rcv_nxt[session]
+    assert await rx.segment(session, hole + 500, bytes((7 * k) & 0xFF for k in range(500))) == HOLD
+    await rx.duplicate(session)
+    assert await rx.window(session) == (4192, 5192)
+
+    # 2,000 more bytes taken make no update and leave the field. A frame built before the
+    # hold with the field 5192 ends in it, and later frames follow that one.
+    await take_packets(rx, 4)
+    assert rx.updates == [], f"update while a duplicate ACK is owed: {rx.updates}"
+    assert await rx.window(session) == (4192, 7192)
+    await send_frame_end(rx, session, window=5192)
+    assert await rx.window(session) == (5192, 7192)
+    await send_frame_end(rx, session, window=5192)
+    await rx.duplicate(session)
+    assert await rx.window(session) == (5192, 7192)
+
+    # The hole fills: the field follows the window again and updates are judged again
+    assert await rx.segment(session, hole, bytes((3 * k) & 0xFF for k in range(500))) == DELIVER
+    assert await rx.window(session) == (6192, 6192)
+    await send_frame_end(rx, session)
+    await take_packets(rx, 2)
+    assert rx.updates == []
+    await take_packets(rx, 2)
+    assert rx.updates == [session], f"no update 2,000 bytes past the edge once the hole filled: {rx.updates}"
+
+    # The last frame carried an older ACK number, so the first duplicate is a new ACK and the
+    # field of the moment the hold starts is kept
+    rx.updates.clear()
+    await rx.segment(session, rx.rcv_nxt[session], bytes(300))
+    field = (await rx.window(session))[0]
+    assert await rx.segment(session, rx.rcv_nxt[session] + 300, bytes(300)) == HOLD
+    await rx.duplicate(session)
+    await take_packets(rx, 1)
+    assert await rx.window(session) == (field, field + 300)
+    assert rx.updates == []
+    assert await rx.segment(session, rx.rcv_nxt[session], bytes(300)) == DELIVER
+    await rx.check([session])

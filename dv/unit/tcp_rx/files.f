@@ -10,6 +10,7 @@ rtl/rx/gft_tcp_rx_decide.sv
 rtl/rx/gft_tcp_rx.sv
 rtl/rx/gft_rx_ooo.sv
 rtl/rx/gft_rx_buffer_read.sv
+rtl/rx/gft_rx_window.sv
 rtl/rx/gft_rx_buffer.sv
 rtl/checkers/gft_fifo_checker.sv
 rtl/checkers/gft_tcp_rx_checker.sv

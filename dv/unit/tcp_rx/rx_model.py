@@ -56,6 +56,8 @@ class Session:
     rcv_nxt: int = 0
     ts_recent: int = 0
     queued: int = 0
+    # Field kept while a duplicate ACK is owed. No frame ends here, so it is the field of the moment.
+    held_window: int = None
 
 
 @dataclass
@@ -88,7 +90,13 @@ class RxModel:
         return max(0, self.rx_window - self.sessions[s].queued)
 
     def window(self, s):
+        if self.sessions[s].held_window is not None:
+            return self.sessions[s].held_window
         return min(0xFFFF, self.avail(s) >> self.sessions[s].rcv_scale)
+
+    def hold(self, s):
+        if self.sessions[s].held_window is None:
+            self.sessions[s].held_window = self.window(s)
 
     def drained(self, s, count):
         self.sessions[s].queued -= count
@@ -239,6 +247,7 @@ class RxModel:
         else:
             out.ack_requests.append((s, 1, 0, 1))
             out.events.append(EV_OOO_DROP)
+        self.hold(s)
 
     def _deliver(self, out, s, data, end):
         sess = self.sessions[s]
@@ -246,6 +255,7 @@ class RxModel:
         out.events.append(EV_DELIVERED)
         sess.queued += len(data)
         sess.rcv_nxt = end
+        sess.held_window = None
 
     def _release(self, out, s):
         sess = self.sessions[s]

@@ -189,6 +189,7 @@ class Bench:
             sess.generation = (sess.generation + 1) & 15
             sess.snd_una, sess.rcv_nxt, sess.snd_wnd, sess.ts_recent = snd_iss, rcv_irs, snd_wnd, ts_recent
             sess.queued = 0
+            sess.held_window = None
             self.model.remove(session)
         await FallingEdge(dut.clk)
         dut.session_write.value = 1
