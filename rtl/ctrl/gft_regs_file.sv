@@ -295,19 +295,11 @@ module gft_regs_file
       && (cmd_code <= 3'(GFT_CMD_REMOVE));
   assign cmd_snapshot = cmd_write && (cmd_code == 3'(GFT_CMD_SNAPSHOT));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_valid <= 1'b0;
-      cmd <= GFT_CMD_NONE;
-      cmd_session <= '0;
-    end else begin
-      cmd_valid <= cmd_to_table;
-      if (cmd_to_table) begin
-        cmd <= gft_session_cmd_e'(cmd_code);
-        cmd_session <= cmd_code_session;
-      end
-    end
-  end
+  // The table acts on a command in the cycle of the write, as a snapshot does,
+  // so an activation lands in the cycle after the AXI handshake.
+  assign cmd_valid = cmd_to_table;
+  assign cmd = gft_session_cmd_e'(cmd_code);
+  assign cmd_session = cmd_code_session;
 
   // Codes other than the five commands are refused at once
   always_ff @(posedge clk or negedge rst_n) begin
