@@ -774,20 +774,19 @@ the session's last frame whose terminate block was loaded (ACK number plus the
 window field shifted left by the receive scale). Until the session's first
 frame ends, that reference is ``STG_RCV_NXT`` plus ``RX_WINDOW`` rounded down
 the same way, as of the activation. A frame that ends in an error block does
-not move the reference. When an update
-becomes due, the rounded right edge of that moment becomes the reference, so
-the words taken while it waits for its frame do not make a second update due.
-The reference only moves right, so a frame built before that moment and ending
-after it leaves it. The update is
-a pure ACK granted after it became due, and it becomes due at most 16 cycles
+not move the reference. When an update becomes due, the rounded right edge of
+that moment becomes the reference, so the words taken while it waits for its
+frame do not make a second update due. The reference only moves right, so a
+frame built before that moment and ending after it leaves it. The update is a
+pure ACK granted after it became due, and it becomes due at most 16 cycles
 after the transfer of the word. For example, with ``RX_WINDOW`` 8192 and MSS
 1460, a peer fills the window while ``stg_toe_rx_tready`` is low and gets an
 ACK carrying a window of 0. When the strategy then takes three packets of 500
 bytes, the update becomes due with the word that brings the bytes taken to
 1,460 or more, in the third packet. At receive scale 14 with ``RX_WINDOW``
-32,768 the edge moves in steps of 16,384 bytes. After 6,000 bytes have
-arrived the frames carry a window field of 1, and the update becomes due with
-the word that frees the whole window, carrying a field of 2.
+32,768 the edge moves in steps of 16,384 bytes. After 6,000 bytes have arrived
+the frames carry a window field of 1, and the update becomes due with the word
+that frees the whole window, carrying a field of 2.
 
 A peer counts an ACK as a duplicate only if its window equals that of the ACK
 before it (RFC 5681, section 2). From a segment that makes a duplicate ACK due
