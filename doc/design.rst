@@ -74,6 +74,7 @@ Units
      - per-session flops
    * - ``gft_rx_buffer``
      - receive cells, out-of-order table, payload stream, receive windows
+       (``gft_rx_window``)
      - receive RAM
    * - ``gft_slowpath``
      - packet FIFO with rollback to the host, store-and-forward FIFO from it
