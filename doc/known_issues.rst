@@ -18,17 +18,13 @@ Failing tests and surviving faults
 
    * - Item
      - Reason
-   * - ``test_range_rx_scale14_drained``
-     - At receive scale 14 with ``RX_WINDOW`` 32,768 the strategy drains
-       6,000 bytes. The engine sends a window update about every 1,500 bytes
-       drained, each with window field 1, and none after the last bytes
-       leave, so the peer is told 16,384 bytes while 32,768 are free until
-       new data arrives. The specification judges the opening on the window
-       in bytes before scaling, and the test expects it judged on the field
-       the peer is told. Judging it on the rounded window made this test
-       pass but made test_rx_window_update see a pure ACK before the word
-       that made the update due, which was not explained in time, so that
-       change was taken back.
+   * - ``test_dr_rx.test_rx_window_scale``
+     - The test expects a window update at receive scale 14 after the
+       strategy drains 8,192 bytes with ``RX_WINDOW`` 65,535. Every ACK
+       before the drain carried window field 3, and the drained window gives
+       field 3 as well, so under the rule that judges updates on the rounded
+       window no update is due, and one would repeat the previous ACK. The
+       test's expectation is still the one of the byte rule.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -98,6 +94,13 @@ Features not built and weaknesses
        window, and a peer that follows RFC 5681 does not count it, so the
        peer may need a fourth out-of-order segment before it retransmits. The
        duplicate-ACK tests settle the window first.
+   * - Late field on the last message byte
+     - A late field cannot end on the last byte of a message, because the
+       template commit requires the compensation field after the last late
+       field. The compensation value is accumulated as each late word
+       arrives, so a field in the same block after the compensation field
+       could be served, but the frame builder and the template check do not
+       allow it yet. The range tests cover the latest legal position.
    * - Start block after an error block
      - The transmitter may send a start block in lane 4 right after the error
        block that ends an aborted frame. The Clause 49 receive state machine
