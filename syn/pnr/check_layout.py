@@ -8,6 +8,9 @@ import json
 import sys
 from pathlib import Path
 
+# Largest synthesized netlist of one layout run
+CELL_LIMIT = 40000
+
 
 def metrics(path):
     if not path.is_file():
@@ -51,6 +54,8 @@ def check_unit(build, unit):
             "setup_ps": need(final, "finish__timing__setup__ws", "6_report"),
             "hold_ps": need(final, "finish__timing__hold__ws", "6_report"),
         }
+        if figures["netlist"] > CELL_LIMIT:
+            faults.append(f"{figures['netlist']} synthesized cells, over the limit of {CELL_LIMIT}")
         if routed < nets:
             faults.append(f"{nets - routed} nets not routed")
         if figures["drc"]:
