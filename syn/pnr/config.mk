@@ -23,6 +23,11 @@ export CORNER = WC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Port delays follow the unit's own clock tree once it is built (see unit.sdc). The hook times them
+# so and repairs timing in place of the flow's repair after the clock tree.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PNR_ROOT)/syn/pnr/port_clock.tcl
+
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export PLACE_DENSITY ?= 0.55

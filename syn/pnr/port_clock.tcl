@@ -1,0 +1,30 @@
+# Port delays against the unit's own clock tree, then timing repair
+
+# Earliest and latest clock leaf
+set early_pin {}
+set late_pin {}
+foreach pin [all_registers -clock_pins] {
+  set early [get_property $pin arrival_min_rise]
+  set late [get_property $pin arrival_max_rise]
+  if {$early_pin eq {} || $early < $earliest} {
+    set earliest $early
+    set early_pin [get_full_name $pin]
+  }
+  if {$late_pin eq {} || $late > $latest} {
+    set latest $late
+    set late_pin [get_full_name $pin]
+  }
+}
+puts "Port clock: earliest leaf $early_pin at $earliest, latest leaf $late_pin at $latest"
+
+# The unit SDC reads the leaves from this variable
+set ::port_clock_leaves [list $early_pin $late_pin]
+read_sdc $::env(PNR_SDC)
+set_propagated_clock [all_clocks]
+
+# The flow's own repair after the clock tree is switched off, because it would pad the input ports
+# for hold against the ideal clock. It runs here instead, on the port delays above.
+estimate_parasitics -placement
+repair_timing -verbose
+detailed_placement
+check_placement -verbose
