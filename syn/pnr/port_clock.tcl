@@ -1,9 +1,13 @@
 # Port delays against the unit's own clock tree, then timing repair
 
-# Earliest and latest clock leaf
+# Earliest and latest clock leaf. RAM macros are left out, because the tree reaches them on shorter
+# branches of their own, so only flip-flops stand for the neighbouring unit's registers.
 set early_pin {}
 set late_pin {}
 foreach pin [all_registers -clock_pins] {
+  if {[get_property [get_lib_cells -of_objects [get_cells -of_objects $pin]] is_memory]} {
+    continue
+  }
   set early [get_property $pin arrival_min_rise]
   set late [get_property $pin arrival_max_rise]
   if {$early_pin eq {} || $early < $earliest} {
