@@ -1,7 +1,10 @@
-# RAM macros stand in columns along the left and right core edges with their pins facing the
-# core, because two rows of pins facing each other across a narrow channel cannot be routed.
-# A column that is full starts a new one further in, with a channel for the pins behind it.
-# Every macro sits on the M4 track grid (0.048 um), so that its horizontal pins are on tracks.
+# RAM macros stand in columns from the left core edge, mirrored so that their pins face the core.
+# A full column starts a new one further in, with a channel for the pins of the column before it.
+# Every pin sits at the left end of an M4 track on the macro's edge, just off its M4 power straps.
+# A right-hand column facing left put the pins off the M5 and M3 tracks of that edge, and the router
+# left spacing faults between the pin vias and the straps, so all columns now stand on the left,
+# each a whole number of M3 and M5 pitches (0.144 um) from the first, and every pin meets the
+# tracks exactly as there. Macros stand on the M4 track grid (0.048 um) in height.
 
 set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
@@ -9,9 +12,10 @@ set core [$block getCoreArea]
 set channel [expr {30.0 * $micron}]
 set gap [expr {4.0 * $micron}]
 set track [expr {round(0.048 * $micron)}]
+set column_pitch [expr {round(0.144 * $micron)}]
 
-proc on_track {value track} {
-  return [expr {(($value + $track - 1) / $track) * $track}]
+proc round_up {value step} {
+  return [expr {(($value + $step - 1) / $step) * $step}]
 }
 
 set macros {}
@@ -20,35 +24,24 @@ foreach inst [find_macros] {
 }
 set macros [lsort -index 0 $macros]
 
-# Next free place of each side: column x offset from its edge and height used
-set column(left) 0
-set column(right) 0
-set height(left) [on_track [$core yMin] $track]
-set height(right) [on_track [$core yMin] $track]
-set width(left) 0
-set width(right) 0
+# Column x offset from the core edge, its width and the height used
+set column 0
+set width 0
+set height [round_up [$core yMin] $track]
 
 foreach entry $macros {
   lassign $entry name inst
   set master [$inst getMaster]
   set macro_width [$master getWidth]
   set macro_height [$master getHeight]
-  set side [expr {$height(left) <= $height(right) ? "left" : "right"}]
-  if {$height($side) + $macro_height > [$core yMax]} {
-    set column($side) [expr {$column($side) + $width($side) + $channel}]
-    set height($side) [on_track [$core yMin] $track]
-    set width($side) 0
+  if {$width > 0 && $height + $macro_height > [$core yMax]} {
+    set column [round_up [expr {$column + $width + $channel}] $column_pitch]
+    set height [round_up [$core yMin] $track]
+    set width 0
   }
-  if {$side eq "left"} {
-    set x [expr {[$core xMin] + $column(left)}]
-    set orientation MY
-  } else {
-    set x [expr {[$core xMax] - $column(right) - $macro_width}]
-    set orientation R0
-  }
-  set y $height($side)
-  place_macro -macro_name $name -location [list [expr {double($x) / $micron}] [expr {double($y) / $micron}]] \
-    -orientation $orientation
-  set height($side) [on_track [expr {$y + $macro_height + $gap}] $track]
-  set width($side) [expr {max($width($side), $macro_width)}]
+  set x [expr {[$core xMin] + $column}]
+  place_macro -macro_name $name -location [list [expr {double($x) / $micron}] [expr {double($height) / $micron}]] \
+    -orientation MY
+  set height [round_up [expr {$height + $macro_height + $gap}] $track]
+  set width [expr {max($width, $macro_width)}]
 }
