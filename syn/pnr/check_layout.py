@@ -5,6 +5,7 @@ Cells are counted in the synthesized netlist and in the routed layout, fill cell
 """
 
 import json
+import re
 import sys
 from pathlib import Path
 
@@ -16,6 +17,19 @@ def metrics(path):
     if not path.is_file():
         raise LookupError(f"missing report {path.name}")
     return json.loads(path.read_text())
+
+
+def netlist_cells(path):
+    """Count the cell instances of a flat gate netlist, macros included."""
+    if not path.is_file():
+        raise LookupError(f"missing netlist {path.name}")
+    keywords = {"module", "input", "output", "inout", "wire", "assign", "endmodule", "supply0", "supply1"}
+    count = 0
+    for line in path.read_text().splitlines():
+        match = re.match(r"\s*(\S+)\s+\S+\s*\($", line)
+        if match and match.group(1) not in keywords:
+            count += 1
+    return count
 
 
 def need(table, key, report):
@@ -36,17 +50,18 @@ def check_unit(build, unit):
 
     figures = {}
     try:
-        floorplan = metrics(logs / "2_1_floorplan.json")
         grt = metrics(logs / "5_1_grt.json")
         route = metrics(logs / "5_2_route.json")
         final = metrics(logs / "6_report.json")
         nets = need(grt, "globalroute__design__nets", "5_1_grt")
         routed = (need(route, "detailedroute__route__net", "5_2_route")
                   + need(route, "detailedroute__route__net__special", "5_2_route"))
+        macros = need(final, "finish__design__instance__count__macros", "6_report")
+        # The floorplan adds tie cells, so the synthesized count comes from the netlist itself
         figures = {
-            "netlist": need(floorplan, "floorplan__design__instance__count__stdcell", "2_1_floorplan"),
+            "netlist": netlist_cells(work / f"{unit}.v") - macros,
             "cells": need(final, "finish__design__instance__count__stdcell", "6_report"),
-            "macros": need(final, "finish__design__instance__count__macros", "6_report"),
+            "macros": macros,
             "nets": nets,
             "routed": routed,
             "drc": need(route, "detailedroute__route__drc_errors", "5_2_route"),
