@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Layout flow of each unit: synthesis, place and route, equivalence of the routed netlist
 # Usage: tools/pnr.sh BUILD_DIR [UNIT ..]   (all units of syn/pnr/units.txt by default)
+# NUM_CORES sets the threads of each step, SYNTH_THREADS those of synthesis alone.
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -8,6 +9,7 @@ build="$(mkdir -p "$1" && cd "$1" && pwd)"
 shift
 : "${FLOW_HOME:?FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts}"
 cores="${NUM_CORES:-$(nproc)}"
+synth_threads="${SYNTH_THREADS:-$cores}"
 platform="$FLOW_HOME/platforms/asap7"
 lib_dir="$platform/lib/NLDM"
 
@@ -56,7 +58,7 @@ for unit in "${units[@]}"; do
   started=$SECONDS
 
   # Synthesis at the slow corner
-  if ! gatesyn --top "$unit" "${lib_args[@]}" --threads "$cores" "${dont_use_args[@]}" \
+  if ! gatesyn --top "$unit" "${lib_args[@]}" --threads "$synth_threads" "${dont_use_args[@]}" \
     --sdc "$root/syn/pnr/unit.sdc" --same-polarity -o "$work/$unit.v" "${sources[@]}" \
     > "$work/synth.log" 2>&1; then
     echo "synthesis failed" > "$work/flow.status"
