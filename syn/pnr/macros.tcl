@@ -1,10 +1,9 @@
 # RAM macros stand in columns from the left core edge, mirrored so that their pins face the core.
 # A full column starts a new one further in, with a channel for the pins of the column before it.
-# Every pin sits at the left end of an M4 track on the macro's edge, just off its M4 power straps.
-# A right-hand column facing left put the pins off the M5 and M3 tracks of that edge, and the router
-# left spacing faults between the pin vias and the straps, so all columns now stand on the left,
-# each a whole number of M3 and M5 pitches (0.144 um) from the first, and every pin meets the
-# tracks exactly as there. Macros stand on the M4 track grid (0.048 um) in height.
+# A column along the right edge, turned the other way, left the router with spacing faults between
+# its pin vias and the macro's own M4 power straps, so every column stands on the left. Columns are
+# asked for at whole M3 and M5 pitches (0.144 um) from the first and macros on the M4 track grid in
+# height, and place_macro may still move them a little onto its own grid.
 
 set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
