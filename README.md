@@ -87,7 +87,7 @@ step and their versions are in [tools/README.rst](tools/README.rst).
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 equivalent, none waived | `make mutants` |
 | Formal proofs | pass | 5 of 5 tasks (pool free side by induction, whole pool bounded at 15 cycles) | `make formal` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
-| Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 14 of 17 units; the pool not laid out, see Layout | `make pnr` |
+| Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 6 of 21 units run with the current constraints, all 6 meet every check; see Layout | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed, control outputs known from reset | `make gate` |
 
 `make test` runs 246 tests: 170 in the 14 unit folders and 76 in the 45
@@ -110,67 +110,83 @@ lists every failing test, missed target, missing feature and known weakness.
 ## Layout
 
 `make pnr` takes each unit of the engine alone through synthesis, place and
-route and an equivalence check, and then runs `make gate`. The whole engine is
-past the 40,000-cell limit of one layout run, so it is laid out unit by unit,
-and the frame builder (42,757 cells) as its six parts. Every unit uses the one
-design config `syn/pnr/config.mk` for the ASAP7 platform of
-OpenROAD-flow-scripts and the one constraint file `syn/pnr/unit.sdc`. The few
-settings that differ per unit (core utilization and aspect ratio) are columns
-of `syn/pnr/units.txt`. A unit port carries one side of a path that crosses
-units, so the SDC gives it a fifth of the 2,560 ps period as its maximum input
-or output delay (512 ps) and 20 ps as its minimum delay. RAM macros are placed
-by `syn/pnr/macros.tcl` in columns along the left and right core edges, with
-their pins facing the core. `syn/pnr/check_layout.py` reads the flow's reports
-and fails a unit on an unrouted net, a router DRC or antenna violation, a
-negative setup or hold slack at either corner (slow for setup, fast for hold,
-both timed) or an equivalence check that does not end equal.
+route and an equivalence check, and then runs `make gate`. One layout run takes
+at most 40,000 synthesized cells and the whole engine is far past that, so it
+is laid out unit by unit. The frame builder and the transmit TCP unit are past
+it too, so their parts are laid out instead and their own modules only connect
+those parts. Every unit uses the one design config `syn/pnr/config.mk` for the
+ASAP7 platform of OpenROAD-flow-scripts and the one constraint file
+`syn/pnr/unit.sdc`. The few settings that differ per unit (core utilization
+and aspect ratio) are columns of `syn/pnr/units.txt`.
 
-The last `make pnr` run gave these figures per unit. Cells are counted in
-the synthesized netlist and in the routed layout (buffers and tie cells
-included, fill cells left out). Slacks are the worst over the slow and fast
-corners at 2,560 ps.
+A unit port carries one side of a path that crosses units, so the SDC gives
+it a fifth of the 2,560 ps period as its maximum input or output delay (512 ps)
+and 20 ps as its minimum delay. In the engine every register hangs on one
+balanced clock tree, so the register at the far end of a port path sees the
+clock about as late as the unit's own registers do. Timing the ports against
+an ideal clock instead made the large units miss hold at their inputs (by up
+to 211.7 ps), because the tree of a large unit reaches its registers some
+hundreds of picoseconds after the clock edge. We therefore time the ports
+against the unit's own tree once it is built. The hook `syn/pnr/port_clock.tcl` runs after clock tree synthesis,
+finds the unit's earliest and latest flip-flop clock pins, and reads the SDC
+again so that each port delay counts from the clock's arrival at one of them
+(`-reference_pin`), at each corner. Input hold and output setup count from the
+earliest leaf, input setup and output hold from the latest, so the far
+register may sit anywhere on a tree as wide as the unit's. Before the tree the
+clock is ideal and the delays count from its edge. The hook also runs the
+timing repair that the flow would otherwise run straight after the clock tree,
+because that repair would pad the inputs for hold against the ideal clock. In
+the pool, for example, the earliest leaf sees the clock 351 ps after the edge
+at the fast corner and the latest 647 ps after it at the slow corner.
+
+RAM macros are placed by `syn/pnr/macros.tcl` in columns from the left core
+edge, mirrored so that their pins face the core, with a 30 um channel between
+columns. A column along the right edge, turned to face left, left the router
+with about 900 spacing and short violations between the pin vias and the
+macro's own M4 power straps in the slow path, so every column now stands on
+the left. `syn/pnr/check_layout.py` reads the flow's reports and fails a unit
+whose synthesized netlist is over 40,000 cells, or that has an unrouted net, a
+router DRC or antenna violation, a negative setup or hold slack at either
+corner (slow for setup, fast for hold, both timed) or an equivalence check
+that does not end equal.
+
+These figures come from the layout script of `make pnr`, run on one unit at a
+time with `NUM_CORES=3` on the RTL of this release. Cells are counted in the
+synthesized netlist and in the routed layout (buffers and tie cells included,
+fill cells left out). Slacks are the worst over the slow and fast corners at
+2,560 ps. A row without figures has not been run with the current constraints
+and macro placement.
 
 | Unit | Cells, synthesized | Cells, routed | Macros | Router DRC | Setup slack (ps) | Hold slack (ps) | Equivalence | Wall time |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
-| pcs_tx | 950 | 1,169 | 0 | 0 | +1036.6 | +23.6 | equal | 6 min |
-| mac_tx | 2,845 | 3,322 | 0 | 0 | +382.9 | +16.3 | equal | 7 min |
-| tx_template | 19,340 | 25,047 | 1 | 0 | +664.1 | +24.4 | equal | 11 min |
-| tx_header | 10,149 | 34,065 | 1 | 0 | +420.9 | +6.9 | equal | 7 min |
-| tx_late | 3,618 | 4,296 | 0 | 0 | +490.2 | +19.9 | equal | 2 min |
-| tx_fetch | 5,635 | 7,353 | 0 | 0 | +1239.7 | +15.9 | equal | 2 min |
-| tx_block | 2,721 | 4,093 | 0 | 0 | +327.4 | +14.8 | equal | 2 min |
-| tx_pool_copy | 5,091 | 5,714 | 0 | 0 | +1433.6 | +17.7 | equal | 2 min |
-| tcp_tx | 51,322 | 116,414 | 0 | 0 | -63.8 (missed) | -211.7 (missed) | equal | 19 min |
-| tx_pool | not laid out | | | | | | | |
-| tx_arb | 10,245 | 12,497 | 0 | 0 | +783.6 | +16.6 | equal | 2 min |
-| pcs_rx | 2,111 | 2,521 | 0 | 0 | +1513.4 | +14.3 | equal | 2 min |
-| mac_rx | 1,834 | 2,233 | 0 | 0 | +1270.1 | +15.3 | equal | 2 min |
-| tcp_rx | 36,981 | 85,987 | 0 | 0 | +249.8 | +22.3 | equal | 8 min |
-| rx_buffer | 43,098 | 77,478 | 3 | 0 | +83.9 | -20.8 (missed) | equal | 16 min |
-| slowpath | 13,983 | no report | 6 | 924 (missed) | no report | no report | equal | 5 min |
-| session_table | 26,653 | 49,906 | 0 | 0 | +170.3 | +40.0 | equal | 5 min |
-| regs | 15,649 | 32,797 | 0 | 0 | +663.9 | +18.9 | equal | 7 min |
-
-Fourteen units meet every check. The frame builder's own logic outside its
-six parts (the pre-block FIFO, start selection and merge stage) is not laid
-out alone. The transmit TCP unit (51,322 cells) and the receive buffer (43,098
-cells) have grown past the 40,000-cell limit since they were listed, so they
-should be laid out as their parts. Both miss hold on paths from an input port,
-whose 20 ps minimum delay is measured against an ideal clock while the clock
-tree of a unit this large reaches its registers 230 to 470 ps later. The
-transmit TCP unit also misses setup by 63.8 ps from the strategy arm port
-(`stg_tcptx_arm_session`) into the arm stage, which the unit SDC gives only
-the 2,048 ps that its 512 ps input delay leaves. The slow path's router
-violations and the pool are described in
-[doc/known_issues.rst](doc/known_issues.rst). The equivalence check of
-tx_template was run again by hand with the corrected job file after the first
-run of the script listed the macro libraries beside the black boxes.
+| pcs_tx | 885 | 1,169 | 0 | 0 | +942.9 | +39.0 | equal | 4 min |
+| mac_tx | | | | | | | | |
+| tx_template | | | | | | | | |
+| tx_header | | | | | | | | |
+| tx_late | | | | | | | | |
+| tx_fetch | | | | | | | | |
+| tx_block | | | | | | | | |
+| tx_pool_copy | | | | | | | | |
+| tx_frame_control | | | | | | | | |
+| tcp_tx_arm | | | | | | | | |
+| tcp_tx_status | | | | | | | | |
+| tcp_tx_timer | | | | | | | | |
+| tx_pool | | | | | | | | |
+| tx_arb | 9,150 | 12,047 | 0 | 0 | +703.2 | +16.2 | equal | 5 min |
+| pcs_rx | 1,868 | 2,383 | 0 | 0 | +1503.7 | +24.0 | equal | 4 min |
+| mac_rx | 1,673 | 2,090 | 0 | 0 | +1268.5 | +26.8 | equal | 4 min |
+| tcp_rx | | | | | | | | |
+| rx_buffer | | | | | | | | |
+| slowpath | | | | | | | | |
+| session_table | 20,604 | 40,833 | 0 | 0 | +733.0 | +22.1 | equal | 16 min |
+| regs | 12,823 | 29,546 | 0 | 0 | +1028.3 | +13.0 | equal | 18 min |
 
 `make gate` runs one top-level test on the full synthesized netlist of
 `make synth` with the ASAP7 cell models and our macro models, starting from
 unknown register values: an order through the strategy port, the PCS, MAC and
 peer model, with its acknowledgment. The control outputs are checked as
 known while reset is held and in the four cycles after it ends. The last
-run, on a 266,404-cell netlist of an earlier build of the merged design,
-passed in 922 cycles with no error and took ten minutes.
+run, on the 282,773-cell netlist of `make synth` of the merged design before
+the parts of the frame builder and the transmit TCP unit were split out,
+passed in 922 cycles with no error and took 14 minutes.
 [tools/README.rst](tools/README.rst) names the tools of these steps.
