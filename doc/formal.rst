@@ -34,14 +34,18 @@ open on the wire and how many blocks it has had since its start block.
 
 The frame builder is replaced by free inputs. Any pre-block may be presented,
 valid or not, with any flags and data, in any cycle, including error and mute
-pre-blocks and a missing pre-block in the middle of a frame. The pre-block
-contract in the interface specification does not bound the length of a frame,
-so the harness adds two assumptions:
+pre-blocks and a missing pre-block in the middle of a frame. The start bypass
+(``frame_mactx_start`` and its lane) is free as well. The pre-block contract
+in the interface specification does not bound the length of a frame, so the
+harness adds three assumptions:
 
 * a start pre-block (``sof``) never has ``eof`` set, because a start block
   carries only the preamble;
 * a frame that the builder opens ends with an ``eof`` or ``error`` pre-block
-  no later than pre-block ``MAX_BLOCKS``, counting the start.
+  no later than pre-block ``MAX_BLOCKS``, counting the start, and a start
+  taken from the bypass opens a frame in the same way;
+* the bypass asks for a start only between the builder's frames and in a
+  cycle that presents no pre-block.
 
 The proof runs with ``MAX_BLOCKS`` = 192, the pre-blocks of the longest frame
 the specification allows. For example, a tagged frame of 1522 bytes with FCS
@@ -65,17 +69,29 @@ proof covers 25G, 10G and any other request pattern.
      - Between frames only idle or ordered-set control blocks (type 0x1E or
        0x4B) and start blocks (0x78, 0x33) are taken. Inside a frame only data
        blocks, terminate blocks and all-/E/ error blocks are taken.
+   * - ``a_no_start_after_error``
+     - No start block is taken right after an error block. A Clause 49
+       receiver replaces such a start with error characters.
+   * - ``a_no_error_after_term``
+     - No error block is taken right after a terminate block. A Clause 49
+       receiver would discard the frame that the terminate ended.
    * - ``a_block_holds``
      - The block output changes only in the cycle after a request.
    * - ``a_scrambler_state``, ``a_history``, ``a_frame_state``,
-       ``a_mac_state``
+       ``a_mac_state``, ``a_held_block``
      - Helper invariants that make the proof inductive: the scrambler state
        equals the last 58 payload bits on the output, the harness history
-       matches the taken blocks, the harness frame state follows the PCS, and
-       the PCS frame state, MAC state and block counts agree.
+       matches the taken blocks, the harness frame state follows the PCS, the
+       PCS frame state, MAC state and block counts agree, and the type of the
+       block in the PCS register matches the wire. While that block is an
+       error block the MAC is between frames with no gap counted and no start
+       allowed, and while it is a terminate block the MAC is between frames.
 
 The ``prove`` task proves all of them by k-induction at depth 4, so the result
-is unbounded in time. The ``cover`` task runs with ``MAX_BLOCKS`` = 8, so that
+is unbounded in time. The two look-ahead properties were also run against
+the MAC as it was before it stopped sending an error block for a frame
+aborted on its start pre-block: a bounded run of 10 cycles fails
+``a_no_error_after_term`` at step 6, as it should. The ``cover`` task runs with ``MAX_BLOCKS`` = 8, so that
 the longest allowed frame (a terminate in the eighth block after the start) is
 reached within a few cycles, and shows that it and an error block inside a
 frame are both reachable.

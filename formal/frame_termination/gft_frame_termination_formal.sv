@@ -9,7 +9,9 @@ module gft_frame_termination_formal
     input logic          gbx_request,
     input gft_link_t     link,
     input logic          frame_valid,
-    input gft_preblock_t preblock
+    input gft_preblock_t preblock,
+    input logic          bypass_start,
+    input logic          bypass_lane4
 );
 
   localparam int unsigned COUNT_W = $clog2(MAX_BLOCKS + 2);
@@ -51,8 +53,8 @@ module gft_frame_termination_formal
       .pcsrx_mactx_link    (link),
       .frame_mactx_valid   (frame_valid),
       .frame_mactx_preblock(preblock),
-      .frame_mactx_start   (1'b0),
-      .frame_mactx_start_lane4(1'b0),
+      .frame_mactx_start   (bypass_start),
+      .frame_mactx_start_lane4(bypass_lane4),
       .mactx_frame_pop     (mac_pop),
       .mactx_frame_start_ok(mac_start_ok),
       .mactx_frame_end     (mac_frame_end),
@@ -74,11 +76,15 @@ module gft_frame_termination_formal
 
   // Frame builder model. It may present any pre-block, but a start pre-block
   // never carries the last frame byte, and a frame it opens ends with an eof
-  // or error pre-block at most MAX_BLOCKS pre-blocks after its start.
+  // or error pre-block at most MAX_BLOCKS pre-blocks after its start. A start
+  // on the bypass comes only between frames and with no pre-block presented.
   logic               builder_open;
   logic [COUNT_W-1:0] builder_blocks;
 
   always_comb begin
+    if (bypass_start) begin
+      assume (!frame_valid && !builder_open);
+    end
     if (frame_valid && preblock.sof) begin
       assume (!preblock.eof);
     end
@@ -91,6 +97,9 @@ module gft_frame_termination_formal
     if (!rst_n) begin
       builder_open   <= 1'b0;
       builder_blocks <= '0;
+    end else if (mac_pop && mac_start) begin
+      builder_open   <= 1'b1;
+      builder_blocks <= COUNT_W'(1);
     end else if (mac_pop) begin
       if (preblock.sof) begin
         builder_open   <= !preblock.error;
@@ -201,6 +210,27 @@ module gft_frame_termination_formal
   a_block_holds :
   assert property (@(posedge clk) !rst_n || !history_valid || hold_ok);
 
+  // A Clause 49 receiver replaces a start that follows an error block with
+  // errors, and discards the frame a terminate ended when an error follows.
+  logic last_error;
+  logic last_term;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_error <= 1'b0;
+      last_term  <= 1'b0;
+    end else if (taken && history_valid) begin
+      last_error <= is_error;
+      last_term  <= is_term;
+    end
+  end
+
+  a_no_start_after_error :
+  assert property (@(posedge clk) !rst_n || !taken || !history_valid || !last_error || !is_start);
+
+  a_no_error_after_term :
+  assert property (@(posedge clk) !rst_n || !taken || !history_valid || !last_term || !is_error);
+
   // Reachability of the longest frame, a spilled FCS and an abort
   c_longest_frame :
   cover property (@(posedge clk) rst_n && taken && wire_open && (wire_blocks == COUNT_W'(MAX_BLOCKS - 1))
@@ -254,6 +284,55 @@ module gft_frame_termination_formal
           && (builder_blocks <= COUNT_W'(MAX_BLOCKS));
     end
   end
+
+  // Type of the block in the PCS register, from the coded block at its
+  // request, and of the one before it
+  logic coded_control;
+  logic coded_error;
+  logic coded_term;
+  logic held_error;
+  logic held_term;
+  logic held_error_before;
+  logic held_term_before;
+
+  always_comb begin
+    coded_control = !u_pcs_tx.start_sel && (u_pcs_tx.coded_sync == GFT_SYNC_CTRL);
+    coded_error = coded_control && (u_pcs_tx.coded_payload == {{8{CODE_ERROR}}, TYPE_CTRL});
+    coded_term = coded_control
+        && (u_pcs_tx.coded_payload[7:0] inside {8'h87, 8'h99, 8'haa, 8'hb4, 8'hcc, 8'hd2, 8'he1, 8'hff});
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_error        <= 1'b0;
+      held_term         <= 1'b0;
+      held_error_before <= 1'b0;
+      held_term_before  <= 1'b0;
+    end else if (gbx_request) begin
+      held_error        <= coded_error;
+      held_term         <= coded_term;
+      held_error_before <= held_error;
+      held_term_before  <= held_term;
+    end
+  end
+
+  logic held_ok;
+
+  always_comb begin
+    held_ok = !history_valid || (taken ? (is_error == held_error) && (is_term == held_term)
+                                         && (last_error == held_error_before) && (last_term == held_term_before)
+                                       : (last_error == held_error) && (last_term == held_term));
+    if (held_error) begin
+      held_ok = held_ok && !u_mac_tx.in_frame && !u_mac_tx.tail_pending && (u_mac_tx.gap_bytes == '0)
+          && (u_mac_tx.start_ok == '0);
+    end
+    if (held_term) begin
+      held_ok = held_ok && !u_mac_tx.in_frame && !u_mac_tx.tail_pending;
+    end
+  end
+
+  a_held_block :
+  assert property (@(posedge clk) !rst_n || held_ok);
 
   a_scrambler_state :
   assert property (@(posedge clk) !rst_n || scrambler_ok);
