@@ -18,6 +18,7 @@ VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 JOBS ?= $(shell nproc)
 RANDOM_STATE_SEEDS ?= 1,2,3
+UNIT_RANDOM_STATE_SEEDS ?= 1
 SLANG ?= slang
 
 include syn/asap7.mk
@@ -44,12 +45,13 @@ lint: lists
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test $(TESTS)
 
-# Every test folder under Verilator with line and branch coverage, the top
-# level also from random initial state, then the merged report against the target
+# Every test folder under Verilator with line and branch coverage and
+# assertions, again from random initial state (the top level on more seeds),
+# then the merged report against the target
 coverage:
 	rm -rf $(BUILD)/coverage
 	$(PYTHON) dv/run_tests.py --verilator $(VERILATOR) --coverage --build $(BUILD)/coverage \
-		--jobs $(JOBS) --random-state $(RANDOM_STATE_SEEDS) --random-state-folders dv/top \
+		--jobs $(JOBS) --random-state $(UNIT_RANDOM_STATE_SEEDS) --random-state dv/top=$(RANDOM_STATE_SEEDS) \
 		--summary $(BUILD)/coverage/summary.json $(TESTS); \
 	status=$$?; \
 	$(PYTHON) dv/coverage/report.py --build $(BUILD)/coverage \

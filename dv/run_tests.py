@@ -280,11 +280,8 @@ class VerilatorRunner(Runner):
     """Builds the design of each folder once with Verilator and runs every module on it.
 
     The build always takes --x-initial unique, so one binary serves both the
-    runs from zero (the default) and those from random initial state.
-    Assertions stay in the simulator runs. Verilator 5.052 fails the
-    a_snd_nxt_moves and a_snd_nxt_step properties of the transmit checker in
-    every cycle and on every session, also on sessions never used, so they
-    cannot be trusted there.
+    runs from zero (the default) and those from random initial state. The
+    bound checkers are built in with their assertions, as in the simulator.
     """
 
     def __init__(self, verilator, build, timeout, coverage, build_jobs):
@@ -309,7 +306,7 @@ class VerilatorRunner(Runner):
         verilate = [
             self.verilator, "--cc", "--exe", "--vpi", "--public-flat-rw",
             "--prefix", "Vtop", "--top-module", top, "-Mdir", str(work / "obj"), "-o", top,
-            "--timescale", "1ns/1ps", "--no-assert",
+            "--timescale", "1ns/1ps", "--assert",
             "--x-initial", "unique", "--x-assign", "unique",
             "-Wno-fatal", "-Wno-lint", "-Wno-style",
             "-LDFLAGS", f"-Wl,-rpath,{self.cocotb_libs} -L{self.cocotb_libs} "
@@ -374,11 +371,10 @@ def main():
                         help="build and run under this Verilator instead of SIM_COMMAND")
     parser.add_argument("--coverage", action="store_true",
                         help="with --verilator, build with line and branch coverage")
-    parser.add_argument("--random-state", metavar="SEEDS", default="",
+    parser.add_argument("--random-state", action="append", default=[], metavar="[FOLDER=]SEEDS",
                         help="with --verilator, run every module once more from random two-state "
-                             "values of every flop and RAM bit, once a seed (1,2,3)")
-    parser.add_argument("--random-state-folders", nargs="+", metavar="FOLDER",
-                        help="only these folders run from random state (default every folder)")
+                             "values of every flop and RAM bit, once a seed (1,2,3); FOLDER=SEEDS "
+                             "gives one folder its own seeds")
     parser.add_argument("--build-jobs", type=int, default=2,
                         help="with --verilator, compile jobs of one build")
     parser.add_argument("--module", action="append", default=[],
@@ -401,11 +397,19 @@ def main():
     if not sim_command and not arguments.verilator:
         print("SIM_COMMAND is not set, run the tests through make test", file=sys.stderr)
         return 2
-    seeds = [int(seed) for seed in arguments.random_state.split(",") if seed.strip()]
-    random_folders = None
-    if arguments.random_state_folders:
-        random_folders = set(find_folders(arguments.random_state_folders))
-    if (seeds or arguments.coverage) and not arguments.verilator:
+    def seed_list(text):
+        return [int(seed) for seed in text.split(",") if seed.strip()]
+
+    seeds = []
+    folder_seeds = {}
+    for entry in arguments.random_state:
+        if "=" in entry:
+            pattern, text = entry.split("=", 1)
+            for folder in find_folders([pattern]):
+                folder_seeds[folder] = seed_list(text)
+        else:
+            seeds = seed_list(entry)
+    if (seeds or folder_seeds or arguments.coverage) and not arguments.verilator:
         print("--coverage and --random-state need --verilator", file=sys.stderr)
         return 2
 
@@ -470,9 +474,7 @@ def main():
             if arguments.module:
                 modules = [module for module in modules if module in arguments.module]
             outcomes[folder] = outcome
-            variants[folder] = [None]
-            if random_folders is None or folder in random_folders:
-                variants[folder] += seeds
+            variants[folder] = [None] + folder_seeds.get(folder, seeds)
             pending[folder] = len(modules) * len(variants[folder])
             if not modules:
                 report(outcome)
