@@ -214,14 +214,17 @@ module gft_frame_termination_formal
   // errors, and discards the frame a terminate ended when an error follows.
   logic last_error;
   logic last_term;
+  logic error_two_back;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_error <= 1'b0;
-      last_term  <= 1'b0;
+      last_error     <= 1'b0;
+      last_term      <= 1'b0;
+      error_two_back <= 1'b0;
     end else if (taken && history_valid) begin
-      last_error <= is_error;
-      last_term  <= is_term;
+      last_error     <= is_error;
+      last_term      <= is_term;
+      error_two_back <= last_error;
     end
   end
 
@@ -231,13 +234,16 @@ module gft_frame_termination_formal
   a_no_error_after_term :
   assert property (@(posedge clk) !rst_n || !taken || !history_valid || !last_term || !is_error);
 
-  // Reachability of the longest frame, a spilled FCS and an abort
+  // Reachability of the longest frame, an abort and the earliest start after it
   c_longest_frame :
   cover property (@(posedge clk) rst_n && taken && wire_open && (wire_blocks == COUNT_W'(MAX_BLOCKS - 1))
                   && is_term);
 
   c_error_in_frame :
   cover property (@(posedge clk) rst_n && taken && wire_open && is_error);
+
+  c_start_after_error_gap :
+  cover property (@(posedge clk) rst_n && taken && history_valid && is_start && error_two_back);
 
   // Helper invariants that make the proof inductive. The wire view lags the
   // loaded block by one cycle after a request.

@@ -592,6 +592,24 @@ module gft_tx_pool_formal
   c_release :
   cover property (@(posedge clk) rst_n && release_valid && (reservation_count == TXC_COUNT_W'(GFT_MSG_CELLS)));
 
+  // A cell that went through a reclaim is handed to a new reservation
+  logic [NUM_CELLS-1:0] reclaimed_once;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reclaimed_once <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        if (cell_state[c] == CELL_RETURNING) begin
+          reclaimed_once[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  c_reuse :
+  cover property (@(posedge clk) rst_n && reserve_valid && reclaimed_once[handed_cell[0]]);
+
   // With the reclaimer outputs cut free, its guarantee becomes the assumption
   // of the free-side proof. The full proof checks that guarantee instead.
   if (RECLAIM_ASSUMED) begin : g_reclaim_assumed

@@ -1,27 +1,36 @@
 [tasks]
 free_side
 whole
+whole_small
 cover
+cover_small
 
 [options]
 free_side: mode prove
 free_side: depth 2
 whole: mode bmc
 whole: depth 15
+whole_small: mode prove
+whole_small: depth 1
 cover: mode cover
-cover: depth 15
+cover: depth 17
+cover_small: mode cover
+cover_small: depth 14
 multiclock off
 timeout 600
 
 [engines]
 free_side: smtbmc bitwuzla
 whole: smtbmc bitwuzla
+whole_small: smtbmc bitwuzla
 cover: smtbmc yices
+cover_small: smtbmc yices
 
 [script]
 free_side: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=8 -G RECLAIM_ASSUMED=1 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
 whole: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=8 -G RECLAIM_ASSUMED=0 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
 cover: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=8 -G RECLAIM_ASSUMED=0 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
+whole_small cover_small: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=4 -G RECLAIM_ASSUMED=0 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
 hierarchy -top gft_tx_pool_formal
 proc
 flatten
@@ -33,7 +42,7 @@ setundef -undriven -anyseq
 # outputs, which then follow the lists' guarantee.
 # The whole pool runs with the reclaimer's covered decision free, so the
 # sequence arithmetic drops out and the check holds whatever snd_una does.
-whole: cutpoint w:u_pool.u_lists.covered
+whole whole_small cover_small: cutpoint w:u_pool.u_lists.covered
 free_side: cutpoint w:u_pool.reclaim_push w:u_pool.reclaim_session w:u_pool.reclaim_count w:u_pool.reclaim_cell w:u_pool.list_busy w:u_pool.pool_arb_message
 
 [files]
