@@ -15,7 +15,8 @@ jobs_max=${FORMAL_JOBS:-$(nproc)}
 declare -a names
 for sby_file in "$root"/formal/*/*.sby; do
   proof=$(basename "$sby_file" .sby)
-  tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$/d;p}' "$sby_file")
+  # A task line may carry tags after the task name
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$/d;p}' "$sby_file" | awk '{print $1}')
   for task in $tasks; do
     name="${proof}_${task}"
     names+=("$name")

@@ -1,9 +1,9 @@
 [tasks]
 free_side
-whole
-whole_small
+whole covered_free
+whole_small covered_free small
 cover
-cover_small
+cover_small covered_free small
 
 [options]
 free_side: mode prove
@@ -30,7 +30,7 @@ cover_small: smtbmc yices
 free_side: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=8 -G RECLAIM_ASSUMED=1 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
 whole: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=8 -G RECLAIM_ASSUMED=0 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
 cover: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=8 -G RECLAIM_ASSUMED=0 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
-whole_small cover_small: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=4 -G RECLAIM_ASSUMED=0 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
+small: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=4 -G RECLAIM_ASSUMED=0 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
 hierarchy -top gft_tx_pool_formal
 proc
 flatten
@@ -42,7 +42,7 @@ setundef -undriven -anyseq
 # outputs, which then follow the lists' guarantee.
 # The whole pool runs with the reclaimer's covered decision free, so the
 # sequence arithmetic drops out and the check holds whatever snd_una does.
-whole whole_small cover_small: cutpoint w:u_pool.u_lists.covered
+covered_free: cutpoint w:u_pool.u_lists.covered
 free_side: cutpoint w:u_pool.reclaim_push w:u_pool.reclaim_session w:u_pool.reclaim_count w:u_pool.reclaim_cell w:u_pool.list_busy w:u_pool.pool_arb_message
 
 [files]
