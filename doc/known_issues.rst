@@ -155,11 +155,6 @@ Features not built and weaknesses
        cycles. The fault runs also arm only after the committed order ahead
        has ended, because a retransmission's start block cannot be told from
        the order's until the frame ends.
-   * - Throughput test on 32 sessions
-     - The throughput test arms the 32 sessions in turn, one a cycle, but
-       the accepted arms fall into step with the frame period, so orders go
-       out on 18 of the 32 sessions only. Its cover point "orders on 32
-       sessions" is missed in ``make coverage``.
    * - Assertions in the coverage runs
      - The Verilator builds of ``make coverage`` leave assertions out,
        because Verilator 5.052 fails ``a_snd_nxt_moves`` and

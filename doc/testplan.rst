@@ -276,7 +276,10 @@ Tests
      - 32 sessions of 128-byte messages, an arm and a commit in every cycle,
        the peer acknowledging every segment 3,906 cycles (10 µs) after it arrives: line
        fill of order frames against back-to-back frames at minimum gap
-       (206 bytes a frame) must reach 95 %, with no retransmission.
+       (206 bytes a frame) must reach 95 %, with no retransmission. Each arm
+       goes to the session with the fewest accepted orders so far (arms
+       awaiting their reply included), and every session must send order
+       frames during the measurement.
      - 32 sessions, about 150 messages in flight
      - DR-03 (ACK side not covered)
    * - ``test_retransmit``
@@ -780,10 +783,12 @@ as missed.
    :header-rows: 1
    :widths: 30 70
 
-In the last run 92 of the 93 points were hit. The one missed is "orders on
-32 sessions" of ``test_throughput``: its arms go to the sessions in turn, one
-a cycle, and the accepted ones fall into step with the frame period, so
-orders went out on 18 sessions. It is listed in the known issues.
+In the last run of ``make coverage`` 92 of the 93 points were hit. The one
+missed was "orders on 32 sessions" of ``test_throughput``, whose arms then
+went to the sessions in turn and fell into step with the frame period, so
+orders went out on 18 sessions. The test now arms the session with the fewest
+orders and hit the point in its own run (35 to 37 order frames on each of the
+32 sessions). ``make coverage`` has not been run again since.
 
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~
