@@ -145,16 +145,17 @@ Features not built and weaknesses
        by 230 to 260 ps on several hundred endpoints (Goldfield-TOE design, Timing).
        No layout has been run, so neither build is confirmed after placement
        and routing.
-   * - Cycles the random runs leave out
-     - The random strategy places no arm within two cycles after an abort
-       and no command of an earlier order in the arm cycle or the next. Both
-       cases failed when the runs were written (a stray late word taken by
-       the next order, a ``BUSY`` refusal after an abort). The first now
-       passes in test_corner_early_late_word, the second in
-       test_corner_arm_after_abort, and the random runs have not been rerun with those
-       cycles. The fault runs also arm only after the committed order ahead
-       has ended, because a retransmission's start block cannot be told from
-       the order's until the frame ends.
+   * - Arms behind a committed order in the fault runs
+     - The random fault runs arm only after the committed order ahead has
+       ended, because the testbench cannot tell a retransmission's start
+       block from the order's until the frame ends. The loss-free random
+       runs arm as soon as the order's start block is loaded.
+   * - Interrupt on a dropped host frame
+     - The specification names ``IRQ_STATUS`` bit 2 "host frame dropped"
+       and does not say whether a frame from the host dropped for its
+       length sets it. The engine sets it for a frame for the host dropped
+       at the FIFO and not for ``host_tx_drop``. test_rules_host checks the
+       first and records the second.
    * - Assertions in the coverage runs
      - The Verilator builds of ``make coverage`` leave assertions out,
        because Verilator 5.052 fails ``a_snd_nxt_moves`` and

@@ -194,11 +194,14 @@ Tests
      - 5,000 accepted arms at 25G and 1,000 at 10G over 32 sessions and six
        templates, exactly 30 % of them given an abort at a random cycle, 3 %
        of late words at random (often too late) cycles. The strategy model
-       arms only when the model accepts (nothing undecided, no committed
-       order waiting for its start block, resources to spare) and counts a
-       refusal apart. Every reply and done against the model, every
-       committed frame good, every other frame ended by its error block or
-       never started, byte streams without gap or duplicate, ``snd_nxt`` by
+       arms only when the model accepts at the end of the arm cycle (nothing
+       undecided, no committed order waiting for its start block, resources
+       to spare) and counts a refusal apart. So an arm can fall in the cycle
+       of the abort before it or one or two cycles later, and a left-over
+       word, commit or abort of an earlier order can fall in the arm cycle or
+       the next. Each of these five cases must occur in the run. Every
+       reply and done against the model, every committed frame good, every
+       other frame ended by its error block or never started, byte streams without gap or duplicate, ``snd_nxt`` by
        snapshot, every received frame counted good, pool back to 512,
        tshark clean.
      - sequence wrap past 2^32, plain, VLAN, timestamps and both, all
@@ -525,6 +528,59 @@ either.
        ``rto_expiry`` counts nothing.
      - committed and undecided cuts, waiting committed order
      - DR-06
+   * - ``test_rules_rx_freeze``
+     - One session each gets a segment with RST, SYN, FIN, URG, no ACK, or
+       an ACK number past ``snd_nxt``. Each goes to the host whole with
+       reason 4 (the first three) or 6 and the session in ``tuser``, the
+       session becomes FROZEN, ``tcp_rx_freeze`` counts one, ``FROZEN``,
+       ``IRQ_STATUS`` bit 0 and ``toe_host_irq`` rise. After the freeze an
+       arm is refused ``SESSION``, data goes to the host with reason 5 and
+       not to the strategy, and the session sends nothing. The checks that
+       come before the flags: an RST for an unknown tuple goes to the host
+       with reason 3 and session 0, an RST with a bad TCP checksum is
+       dropped and counted and freezes nothing, and data with IP options
+       goes to the host with reason 0 and is not delivered.
+     - every freezing segment, reasons 0 and 3 to 6
+     -
+   * - ``test_rules_expiry_limit``
+     - With ``EXPIRY_LIMIT`` 3, an RTO of 20 µs and ``RTO_MAX`` 80 µs on a
+       32-cycle tick, an unacknowledged order is sent again at 20 and 60 µs
+       and the session freezes at 140 µs (each within 4 µs):
+       ``retransmit_frame`` 2, ``rto_expiry`` 3, ``tcp_tx_freeze`` 1,
+       ``FROZEN`` and ``IRQ_STATUS`` bit 0, then no frame of the session and
+       arms refused ``SESSION``. With a limit of 0 another session sends six
+       times (20, 60, 140, 220, 300 and 380 µs) and stays ACTIVE, and after
+       an ACK of new data its next message goes again after the base RTO.
+     - freeze at the limit, limit 0, RTO doubling to ``RTO_MAX``, RTO back
+       to its base
+     -
+   * - ``test_rules_host``
+     - A 1,519-byte frame from the host is dropped and counted in
+       ``host_tx_drop`` and a 1,518-byte one goes out as given. A frame of
+       zero bytes (one word with ``tkeep`` 0) is dropped without a count and
+       the frame behind it goes out. With ``host_toe_rx_tready`` low, frames
+       of 1,400, 1,400, 1,400 and 200 bytes arrive for the host: the third
+       does not fit in the 4 KiB FIFO and is dropped whole
+       (``host_rx_rollback`` 1, ``IRQ_STATUS`` bit 2), ``HOST_LEVEL`` reads
+       3,000, and the other three reach the host whole and in order.
+     - 1,518 and 1,519 bytes, empty frame, FIFO overflow
+     -
+   * - ``test_rules_regs``
+     - Session command codes 0, 6 and 7 and an activate of an ACTIVE session
+       are refused without busy and change nothing. Nine descriptors that
+       break one rule each (length 31 and 513, fields of 0 and 9 bytes, a
+       field past the end, overlapping fields, compensation field inside,
+       before the last field or past the end) are refused, leave the
+       template invalid and the sum in ``TMPL_STATUS`` unchanged. Four at
+       the edges of the rules are taken and their orders go out. After an
+       invalidate an arm is refused ``TEMPLATE``. A message over the
+       session MSS is refused ``MSS`` and a second message over a quota of
+       one cell ``QUOTA``. Then 21 addresses not in the map read zero after
+       a write of all ones, and writes to 11 read-only registers are
+       ignored.
+     - refused commands and commits, edge descriptors, ``MSS``, ``QUOTA``
+       and ``TEMPLATE`` refusals
+     -
 
 Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
 top-level test yet. The outcome ``SESSION`` (drain and freeze), window probes

@@ -100,7 +100,7 @@ RESET_VALUES = {
 }
 
 COUNTERS = [
-    "reserved", "tcp_tx_freeze", "pure_ack_frame", "retransmit_frame",
+    "host_tx_drop", "tcp_tx_freeze", "pure_ack_frame", "retransmit_frame",
     "window_probe", "fast_retransmit", "rto_expiry", "late_duplicate",
     "stray_command", "order_late_miss", "order_abort", "order_commit",
     "arm_refuse", "arm_accept", "host_tx_frame", "host_rx_rollback",

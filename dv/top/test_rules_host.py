@@ -1,0 +1,121 @@
+"""Slow-path limits: host frames over 1518 bytes or of zero bytes, and frames for the host that overflow its FIFO."""
+
+import cocotb
+from scapy.all import Ether, raw
+
+from env import regmap as rm
+from env.tb import standard_setup
+
+HOST_MAC = "02:00:00:00:99:02"
+ETHERTYPE = 0x88B5
+HOST_DROPPED = 1 << 2
+
+
+def host_frame(tb, length, seed):
+    """A frame of length bytes (no FCS) for the wire, from the host."""
+    mac = ":".join(f"{b:02x}" for b in tb.model.local_mac)
+    header = raw(Ether(dst="02:00:00:00:99:01", src=mac, type=ETHERTYPE))
+    return header + bytes((seed + 7 * k) & 0xFF for k in range(length - len(header)))
+
+
+def line_frame(tb, length, seed):
+    """A frame of length bytes (no FCS) from the line, which goes to the host with reason 0."""
+    mac = ":".join(f"{b:02x}" for b in tb.model.local_mac)
+    header = raw(Ether(dst=mac, src=HOST_MAC, type=ETHERTYPE))
+    return header + bytes((seed + 3 * k) & 0xFF for k in range(length - len(header)))
+
+
+def sent_on_wire(tb, frame, since):
+    return [f for f in tb.tx_frames if f.start_cycle >= since and f.status == "good" and f.frame == frame]
+
+
+async def transmit_limits(tb):
+    results = {}
+    drops = await tb.counter("host_tx_drop")
+    frames = await tb.counter("host_tx_frame")
+    start = tb.cycle
+
+    # 1,519 bytes are dropped and counted, 1,518 go out as given
+    long = host_frame(tb, 1519, 1)
+    longest = host_frame(tb, 1518, 2)
+    tb.host_send(long)
+    tb.host_send(longest)
+    await tb.until(lambda: sent_on_wire(tb, longest, start), 8000, "the 1,518-byte host frame on the wire")
+    await tb.cycles(400)
+    if sent_on_wire(tb, long[:1518], start) or any(len(f.frame) > 1518 for f in tb.tx_frames if f.start_cycle >= start):
+        tb.error("the 1,519-byte host frame reached the wire")
+    results["host_tx_drop"] = await tb.counter("host_tx_drop") - drops
+    if results["host_tx_drop"] != 1:
+        tb.error(f"host_tx_drop counted {results['host_tx_drop']}, expected 1")
+
+    # a frame of zero bytes is dropped without a count, and the frame behind it goes out
+    drops = await tb.counter("host_tx_drop")
+    start = tb.cycle
+    tb.host_tx_queue.append([(0, 0, 1)])
+    short = host_frame(tb, 42, 3)
+    tb.host_send(short)
+    await tb.until(lambda: sent_on_wire(tb, short.ljust(60, b"\0"), start), 8000, "the frame behind the empty one")
+    await tb.cycles(400)
+    wire = [f for f in tb.tx_frames if f.start_cycle >= start]
+    if len(wire) != 1:
+        tb.error(f"{len(wire)} frames on the wire for an empty host frame and a 42-byte one")
+    if await tb.counter("host_tx_drop") != drops:
+        tb.error("an empty host frame was counted in host_tx_drop")
+    results["host_tx_frame"] = await tb.counter("host_tx_frame") - frames
+    if results["host_tx_frame"] != 2:
+        tb.error(f"host_tx_frame counted {results['host_tx_frame']}, expected 2")
+    status = await tb.read(rm.IRQ_STATUS)
+    results["irq_status_after_transmit_drop"] = status
+    await tb.write(rm.IRQ_STATUS, status)
+    return results
+
+
+async def receive_overflow(tb):
+    """Three 1,400-byte frames and a 200-byte one while the host takes nothing: the third does not fit."""
+    results = {}
+    rollbacks = await tb.counter("host_rx_rollback")
+    slow = await tb.counter("tcp_rx_slow_frame")
+    tb.host_ready = 0.0
+    frames = [line_frame(tb, 1400, 10), line_frame(tb, 1400, 20), line_frame(tb, 1400, 30), line_frame(tb, 200, 40)]
+    for frame in frames:
+        tb.rx_send(frame)
+    await tb.until(lambda: not tb.rx_columns, 8000, "frames sent to the engine")
+    await tb.cycles(400)
+    kept = [frames[0], frames[1], frames[3]]
+    level = await tb.read(rm.HOST_LEVEL) & 0x1FFF
+    results["host_level"] = level
+    if level != sum(len(f) for f in kept):
+        tb.error(f"HOST_LEVEL reads {level} bytes kept, expected {sum(len(f) for f in kept)}")
+    results["host_rx_rollback"] = await tb.counter("host_rx_rollback") - rollbacks
+    if results["host_rx_rollback"] != 1:
+        tb.error(f"host_rx_rollback counted {results['host_rx_rollback']}, expected 1")
+    status = await tb.read(rm.IRQ_STATUS)
+    if not status & HOST_DROPPED:
+        tb.error(f"IRQ_STATUS {status:#x} after a frame for the host was dropped, expected bit 2")
+    if not int(tb.dut.toe_host_irq.value):
+        tb.error("toe_host_irq low with IRQ_STATUS bit 2 enabled")
+    await tb.write(rm.IRQ_STATUS, HOST_DROPPED)
+
+    tb.host_ready = 1.0
+    await tb.until(lambda: len(tb.host_packets) >= 3, 8000, "the kept frames at the host")
+    await tb.cycles(400)
+    seen = [data for _, data, _ in tb.host_packets]
+    if seen != kept:
+        tb.error(f"host received frames of {[len(d) for d in seen]} bytes, expected {[len(f) for f in kept]} "
+                 f"whole and in order")
+    reasons = sorted({user >> 5 for user, _, _ in tb.host_packets})
+    if reasons != [rm.REASON_OTHER]:
+        tb.error(f"host frames with reasons {reasons}, expected {rm.REASON_OTHER}")
+    if await tb.read(rm.HOST_LEVEL) & 0x1FFF:
+        tb.error("HOST_LEVEL not zero once the host took every frame")
+    results["tcp_rx_slow_frame"] = await tb.counter("tcp_rx_slow_frame") - slow
+    return results
+
+
+@cocotb.test()
+async def test_rules_host(dut):
+    tb = await standard_setup(dut, "rules_host", sessions=(), seed=91)
+    await tb.write(rm.IRQ_MASK, HOST_DROPPED)
+    results = {"transmit": await transmit_limits(tb), "receive": await receive_overflow(tb)}
+    tb.record(**results)
+    tb.finish()

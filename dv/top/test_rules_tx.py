@@ -1,0 +1,145 @@
+"""Retransmission expiries: the freeze at EXPIRY_LIMIT, a limit of 0, and the RTO back at its base after an ACK."""
+
+import cocotb
+
+from env import regmap as rm
+from env.model import Template
+from env.tb import simple_order, standard_setup, wait_done, wait_reply
+from scenarios.control import settings, state
+from scenarios.wire import WireLog
+
+TICK_PERIOD = 256  # 32 cycles a microsecond
+CYCLES_PER_US = TICK_PERIOD // 8
+RTO_US = 20
+RTO_MAX_US = 80
+EXPIRY_LIMIT = 3
+PROBE_LIMIT = 15
+# One tick of rounding at each end of every interval, and the frame's own time
+SLACK_US = 4
+
+
+def expiry_times(count):
+    """Microseconds from the commit to each expiry, the RTO doubling up to RTO_MAX."""
+    times, total, rto = [], 0, RTO_US
+    for _ in range(count):
+        total += rto
+        times.append(total)
+        rto = min(2 * rto, RTO_MAX_US)
+    return times
+
+
+def retransmissions(wire, order):
+    """Frames after the order's own that carry its sequence number."""
+    session = wire.tb.model.sessions[order.session]
+    return [f for f in wire.data(session, since=order.start_take + 1) if f.seq == order.seq]
+
+
+async def committed_order(tb, session):
+    order = await simple_order(tb, session, 0)
+    if await wait_done(tb, order) != rm.COMMITTED:
+        tb.error(f"order of session {session}: {rm.outcome_name(order.outcome)}")
+    return order
+
+
+async def freeze_at_limit(tb, wire):
+    session = tb.model.sessions[0]
+    before = {name: await tb.counter(name) for name in ("tcp_tx_freeze", "rto_expiry", "retransmit_frame")}
+    order = await committed_order(tb, 0)
+    committed = order.commit_cycle
+    await tb.until(lambda: order.start_take is not None, 400, "start of the order")
+    deadline = committed + (expiry_times(EXPIRY_LIMIT)[-1] + 2 * SLACK_US) * CYCLES_PER_US + 2000
+    frozen_at = None
+    while tb.cycle < deadline:
+        current, _ = await state(tb, 0)
+        if current == rm.STATE_FROZEN:
+            frozen_at = tb.cycle
+            break
+    if frozen_at is None:
+        tb.error(f"session 0 not FROZEN {deadline - committed} cycles after its commit with no ACK")
+        return {}
+    tb.model.sessions[0].state = rm.STATE_FROZEN
+    counts = {name: await tb.counter(name) - value for name, value in before.items()}
+    resent = retransmissions(wire, order)
+    if len(resent) != EXPIRY_LIMIT - 1 or counts["retransmit_frame"] != EXPIRY_LIMIT - 1:
+        tb.error(f"{len(resent)} retransmissions on the wire and retransmit_frame {counts['retransmit_frame']} "
+                 f"before the freeze, expected {EXPIRY_LIMIT - 1}")
+    if counts["tcp_tx_freeze"] != 1 or counts["rto_expiry"] != EXPIRY_LIMIT:
+        tb.error(f"tcp_tx_freeze {counts['tcp_tx_freeze']} and rto_expiry {counts['rto_expiry']}, "
+                 f"expected 1 and {EXPIRY_LIMIT}")
+    expected = expiry_times(EXPIRY_LIMIT)
+    seen = [(f.start - committed) / CYCLES_PER_US for f in resent]
+    for number, (at, due) in enumerate(zip(seen, expected), start=1):
+        if not due - SLACK_US <= at <= due + SLACK_US:
+            tb.error(f"retransmission {number} {at:.1f} us after the commit, expected {due} us")
+    frozen_us = (frozen_at - committed) / CYCLES_PER_US
+    if frozen_us < expected[-1] - SLACK_US:
+        tb.error(f"frozen {frozen_us:.1f} us after the commit, before expiry {EXPIRY_LIMIT} at {expected[-1]} us")
+    flags = await tb.read(rm.FROZEN)
+    status = await tb.read(rm.IRQ_STATUS)
+    if not flags & 1 or not status & 1:
+        tb.error(f"FROZEN {flags:#x} and IRQ_STATUS {status:#x} after the expiry freeze")
+    await tb.write(rm.FROZEN, flags)
+    await tb.write(rm.IRQ_STATUS, status)
+
+    # nothing more of the session goes out, and its arms are refused
+    await tb.cycles(4 * RTO_MAX_US * CYCLES_PER_US)
+    late = wire.of(session, since=frozen_at)
+    if late:
+        tb.error(f"session 0 sent {len(late)} frames after its freeze: {late[:3]}")
+    refused = tb.arm(0, 0)
+    await wait_reply(tb, refused)
+    return {"retransmissions_us": seen, "frozen_us": frozen_us, "counts": counts}
+
+
+async def no_limit(tb, wire):
+    """With EXPIRY_LIMIT 0 the session keeps sending, at RTO_MAX once it is reached."""
+    await settings(tb, limits=0 | PROBE_LIMIT << 8)
+    order = await committed_order(tb, 1)
+    committed = order.commit_cycle
+    await tb.until(lambda: order.start_take is not None, 400, "start of the order")
+    count = EXPIRY_LIMIT + 3
+    expected = expiry_times(count)
+    await tb.until(lambda: len(retransmissions(wire, order)) >= count,
+                   (expected[-1] + 2 * SLACK_US) * CYCLES_PER_US + 2000, f"{count} retransmissions")
+    current, _ = await state(tb, 1)
+    if current != rm.STATE_ACTIVE:
+        tb.error(f"session 1 in state {current} with EXPIRY_LIMIT 0")
+    seen = [(f.start - committed) / CYCLES_PER_US for f in retransmissions(wire, order)][:count]
+    for number, (at, due) in enumerate(zip(seen, expected), start=1):
+        if not due - SLACK_US <= at <= due + SLACK_US:
+            tb.error(f"limit 0: retransmission {number} {at:.1f} us after the commit, expected {due} us")
+
+    # the ACK returns the RTO to its base, so the next message goes again RTO_US after its commit
+    tb.peer.send_ack(1)
+    await tb.until(lambda: tb.model.sessions[1].snd_una == tb.model.sessions[1].snd_nxt, 2000,
+                   "ACK of session 1 in the model")
+    await tb.cycles(200)
+    second = await committed_order(tb, 1)
+    await tb.until(lambda: second.start_take is not None, 400, "start of the order after the ACK")
+    await tb.until(lambda: retransmissions(wire, second), (RTO_US + 2 * SLACK_US) * CYCLES_PER_US + 2000,
+                   "first retransmission after the ACK")
+    again = retransmissions(wire, second)[0]
+    after_ack = (again.start - second.commit_cycle) / CYCLES_PER_US
+    if not RTO_US - SLACK_US <= after_ack <= RTO_US + SLACK_US:
+        tb.error(f"after an ACK of new data the next expiry came {after_ack:.1f} us after the commit, "
+                 f"expected the base RTO of {RTO_US} us")
+    tb.peer.send_ack(1)
+    return {"retransmissions_us": seen, "after_ack_us": after_ack}
+
+
+@cocotb.test()
+async def test_rules_expiry_limit(dut):
+    tb = await standard_setup(dut, "rules_expiry_limit", sessions=(0, 1), seed=23, tick_period=TICK_PERIOD,
+                              session_config=lambda s: {"rto": RTO_US},
+                              templates={0: Template(bytes(range(64)), [(8, 4)], 40, 0x0F0F)}, watchdog=120_000)
+    await settings(tb, limits=EXPIRY_LIMIT | PROBE_LIMIT << 8, rto_max=RTO_MAX_US)
+    wire = WireLog(tb)
+    tb.peer.ack_policy = "none"
+    results = {"limit": await freeze_at_limit(tb, wire), "no limit": await no_limit(tb, wire)}
+    tb.peer.ack_policy = "every"
+    tb.peer.send_ack(1)
+    await tb.quiesce()
+    await tb.cycles(400)
+    tb.record(**results)
+    tb.check_streams()
+    tb.finish()
