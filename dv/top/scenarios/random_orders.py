@@ -40,13 +40,16 @@ def header_options(index):
 class RandomOrders:
     """Arms orders on random sessions and templates, 30 % of them with an abort at a random cycle.
 
-    An arm is placed only when no order is undecided, no committed order waits for its
-    start block, no command of an earlier order is still to come, and the model accepts
-    the session and template with room to spare. A refusal is counted apart and the
-    strategy tries again.
+    An arm is placed only when, at the end of its own cycle, no order is undecided and no
+    committed order waits for its start block, no command of an earlier order comes after
+    the cycle that follows the arm, and the model accepts the session and template with
+    room to spare. So an arm can share its cycle with the abort of the order before it,
+    and a left-over word, commit or abort of an earlier order can fall in the arm cycle or
+    the next. A refusal is counted apart and the strategy tries again.
     """
 
-    def __init__(self, tb, sessions, target, abort_rate=0.3, late_stray_rate=0.03, own_frame_end=False):
+    def __init__(self, tb, sessions, target, abort_rate=0.3, late_stray_rate=0.03, own_frame_end=False,
+                 near_commands=True):
         self.tb = tb
         self.rng = tb.rng
         self.sessions = list(sessions)
@@ -64,30 +67,43 @@ class RandomOrders:
         self.last_stimulus = 0
         self.started = time.monotonic()
         self.own_frame_end = own_frame_end
+        self.near_commands = near_commands
+        self.near = collections.Counter()
 
     # arm decision
     def line_free(self, arm_cycle):
         tb = self.tb
-        # A command of an earlier order in cycle t+1 of an arm, and an arm up to two cycles
-        # after an abort of an order that had not started, are left to their own tests
-        # (test_corner_early_late_word and test_corner_arm_after_abort).
-        if self.last_stimulus >= arm_cycle:
-            return False
-        for other in self.orders[-2:]:
-            if other.abort_cycle is not None and other.abort_cycle >= arm_cycle - 2:
+        if self.near_commands:
+            # Words and commands from t+2 on belong to the new order.
+            if self.last_stimulus > arm_cycle + 1:
                 return False
+            seen = arm_cycle
+        else:
+            if self.last_stimulus >= arm_cycle:
+                return False
+            for other in self.orders[-2:]:
+                if other.abort_cycle is not None and other.abort_cycle >= arm_cycle - 2:
+                    return False
+            seen = tb.cycle
         recent = self.orders[-4:] if self.own_frame_end else []
         for other in list(tb.accepted) + list(tb.tx_pending) + recent:
-            decided = other.outcome if other.outcome is not None else tb.decided_by(other, tb.cycle)
+            decided = other.outcome if other.outcome is not None else tb.decided_by(other, seen)
+            if decided in ("undecided", None) and self.near_commands and self.aborted_in(other, arm_cycle):
+                # The abort is still in the schedule, so the order does not show it yet.
+                decided = rm.ABORTED
             if decided in ("undecided", None):
                 return False
-            if decided == rm.COMMITTED and (other.start_take is None or other.start_take - 1 > tb.cycle):
+            if decided == rm.COMMITTED and (other.start_take is None or other.start_take - 1 > seen):
                 return False
             # With retransmissions about, the start block seen may be another frame's, which
             # shows only when that frame ends, so the fault runs wait for the order's own end.
             if decided == rm.COMMITTED and self.own_frame_end and other.frame is None:
                 return False
         return True
+
+    def aborted_in(self, order, cycle):
+        return order.abort_cycle is None and any(kind == "abort" and other is order
+                                                 for kind, other, _ in self.tb.schedule.get(cycle, ()))
 
     def room(self, session_index, template_index):
         model = self.tb.model
@@ -115,6 +131,7 @@ class RandomOrders:
         frame_cycles = (template.length + 80) // 8 * (1 if tb.speed_25g else 3)
         last = t + 2
         used = set()
+        order.command_cycles = used
         for index in range(len(template.late)):
             if rng.random() < self.late_stray_rate:
                 at = t + 2 + rng.randrange(0, frame_cycles)
@@ -132,16 +149,31 @@ class RandomOrders:
         if abort:
             at = t + 2 + rng.randrange(0, frame_cycles)
             tb.abort(order, at=at)
+            used.add(at)
             last = max(last, at)
             if rng.random() < 0.2:
                 at = t + 2 + rng.randrange(0, frame_cycles)
                 tb.commit(order, at=at)
+                used.add(at)
                 last = max(last, at)
         else:
             at = max(t + 2, last - 2 + rng.randrange(0, 5))
             tb.commit(order, at=at)
+            used.add(at)
             last = max(last, at)
         self.last_stimulus = max(self.last_stimulus, last)
+
+    def note_near(self, order):
+        """Count the arms that meet an abort or a left-over command of an earlier order."""
+        t = order.arm_cycle
+        for other in self.orders[-4:]:
+            cycles = getattr(other, "command_cycles", ())
+            for offset in (0, 1):
+                if t + offset in cycles:
+                    self.near[f"command of an earlier order at t+{offset}"] += 1
+            if other.abort_cycle is not None and 0 <= t - other.abort_cycle <= 2 \
+                    and self.tb.predict_outcome(other)[0] == rm.ABORTED:
+                self.near[f"arm {t - other.abort_cycle} cycles after an abort"] += 1
 
     async def run(self, stop=None):
         """Arm until target orders are accepted, or until stop() is true."""
@@ -149,7 +181,8 @@ class RandomOrders:
         while self.accepted < self.target and not (stop and stop()):
             arm_cycle = tb.cycle + 1
             pick = None if self.paused or not self.line_free(arm_cycle) else self.choose()
-            if pick is None:
+            # Holding back now and then spreads the arms over the cycles after an abort.
+            if pick is None or (self.near_commands and self.rng.random() < 0.4):
                 await tb.cycles(1)
                 continue
             session, template_index = pick
@@ -162,6 +195,7 @@ class RandomOrders:
                 continue
             self.accepted += 1
             self.abort_issued += int(abort)
+            self.note_near(order)
             self.orders.append(order)
             if self.rng.random() < 0.3:
                 await tb.cycles(self.rng.randrange(1, 6))
@@ -245,6 +279,7 @@ class RandomOrders:
 
     def figures(self):
         return {"accepted": self.accepted, "abort_issued": self.abort_issued,
+                "near_commands": dict(sorted(self.near.items())),
                 "outcomes": self.outcomes(),
                 "refused": {rm.REPLY_NAMES[code]: count for code, count in sorted(self.refused.items())},
                 "wall_seconds": round(time.monotonic() - self.started, 1)}

@@ -28,6 +28,9 @@ async def setup(dut, name, speed_25g, seed, watchdog, config=session_config, tic
     return tb
 
 
+NEAR_CASES = ("arm 0 cycles after an abort", "arm 1 cycles after an abort", "arm 2 cycles after an abort",
+              "command of an earlier order at t+0", "command of an earlier order at t+1")
+
 RX_COUNTERS = ("mac_rx_good", "mac_rx_crc_error", "mac_rx_code_error", "mac_rx_runt", "tcp_rx_checksum_error",
                "tcp_rx_slow_frame", "pcs_errored_block")
 
@@ -57,6 +60,10 @@ async def closing_checks(tb, strategy, sessions=range(SESSIONS), cut_allowed=lam
         tb.error(f"POOL_FREE {free} at the end, expected 512 (sessions hold {held})")
     frames = strategy.check_frames(cut_allowed)
     figures = strategy.figures()
+    if strategy.near_commands:
+        missed = [case for case in NEAR_CASES if not figures["near_commands"].get(case)]
+        if missed:
+            tb.error(f"the run placed no accepted arm for {missed}")
     tb.record(**figures, **frames, pool_free_end=free, sessions_wrapped=wrapped,
               peer_retransmissions=sum(p.retransmissions for p in tb.peer.sessions.values()))
     tb.log.info("accepted %d (abort issued on %d), outcomes %s, refused %s, wall %.0f s",
