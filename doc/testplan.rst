@@ -237,8 +237,8 @@ Tests
    * - ``test_corner_arm_after_abort``
      - An arm 0 to 4 cycles after an abort, with the aborted order on the
        wire or still waiting behind a 512-byte frame, the abort swept around
-       the cycle its start block falls due. An arm after the abort cycle must
-       be accepted.
+       the cycle its start block falls due. Every arm must be accepted, the
+       one in the abort cycle included.
      - 25G and 10G in two phases
      -
    * - ``test_corner_early_late_word``
@@ -539,8 +539,9 @@ either.
        come before the flags: an RST for an unknown tuple goes to the host
        with reason 3 and session 0, an RST with a bad TCP checksum is
        dropped and counted and freezes nothing, and data with IP options
-       goes to the host with reason 0 and is not delivered.
-     - every freezing segment, reasons 0 and 3 to 6
+       goes to the host with reason 0 and is not delivered. A SYN on a
+       DRAINED session freezes it as well.
+     - every freezing segment, reasons 0 and 3 to 6, freeze from DRAINED
      -
    * - ``test_rules_expiry_limit``
      - With ``EXPIRY_LIMIT`` 3, an RTO of 20 µs and ``RTO_MAX`` 80 µs on a
@@ -566,8 +567,11 @@ either.
      - 1,518 and 1,519 bytes, empty frame, FIFO overflow
      -
    * - ``test_rules_regs``
-     - Session command codes 0, 6 and 7 and an activate of an ACTIVE session
-       are refused without busy and change nothing. Nine descriptors that
+     - ``IRQ_STATUS`` keeps its bits on a write of zeros and clears them on
+       a write of ones, and ``toe_host_irq`` follows ``IRQ_MASK``. An order
+       goes out with the TTL written to ``IP_TTL``. Session command codes 0,
+       6 and 7 and an activate of an ACTIVE session are refused without busy
+       and change nothing. Nine descriptors that
        break one rule each (length 31 and 513, fields of 0 and 9 bytes, a
        field past the end, overlapping fields, compensation field inside,
        before the last field or past the end) are refused, leave the
@@ -662,9 +666,6 @@ the reading given here.
        back by the receive scale. Once the buffer is drained, that value
        must be within the update threshold of the drained window, at every
        receive scale.
-   * - An arm in the same cycle as an abort of the undecided order.
-     - Not settled, so ``ACCEPT`` and ``BUSY`` are both taken. From the next
-       cycle on the order is decided and the arm must be accepted.
    * - A stray commit and abort in one cycle.
      - ``stray_command`` may count them as one event or two.
    * - When a retransmission whose message was acknowledged "ends", freeing

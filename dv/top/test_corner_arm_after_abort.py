@@ -44,13 +44,8 @@ async def case(tb, where, shift, gap, refused):
     second = tb.arm(0, 0, at=abort_at + gap)
     tb.late(second, 0, 0x1111 * (gap + 1), at=second.arm_cycle + 2)
     tb.commit(second, at=second.arm_cycle + 3)
-    if gap == 0:
-        # The abort and the arm share a cycle. The specification does not say whether the arm
-        # sees the order decided, so either reply is taken.
-        tb.reply_override = {rm.ACCEPT, rm.BUSY}
     await tb.until(lambda: tb.cycle >= second.arm_cycle, 400, "second arm")
     code = await wait_reply(tb, second)
-    tb.reply_override = None
     if await wait_done(tb, first) != rm.ABORTED:
         tb.error(f"{where}: first order {rm.outcome_name(first.outcome)}, expected ABORTED")
     started = first.frame_start is not None
@@ -72,8 +67,7 @@ async def bench(dut, speed_25g, phase, label):
             await case(tb, "waiting", shift, gap, refused)
     tb.record(refused_after_abort=refused)
     for entry in refused:
-        if entry["gap"]:
-            tb.log.info("arm refused BUSY after an abort: %s", entry)
+        tb.log.info("arm refused BUSY after an abort: %s", entry)
     await tb.cycles(1500)
     await check_quiet_state(tb, 0, label)
     tb.check_streams()

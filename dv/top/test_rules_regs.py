@@ -180,12 +180,48 @@ async def arm_rules(tb):
     return results
 
 
+async def irq_and_ttl(tb):
+    """W1C and mask of IRQ_STATUS on the bits the link's rise left set, and IP_TTL on the wire."""
+    results = {}
+    status = await tb.read(rm.IRQ_STATUS)
+    results["irq_status_after_bring_up"] = status
+    if not status:
+        tb.error("IRQ_STATUS reads 0 after the link came up, so the write-one-to-clear check has no bit")
+    else:
+        await tb.write(rm.IRQ_MASK, 0)
+        await tb.write(rm.IRQ_STATUS, 0)
+        await tb.cycles(4)
+        if await tb.read(rm.IRQ_STATUS) != status or int(tb.dut.toe_host_irq.value):
+            tb.error("a write of 0 to IRQ_STATUS changed it, or toe_host_irq is high with IRQ_MASK 0")
+        await tb.write(rm.IRQ_MASK, status)
+        await tb.cycles(4)
+        if not int(tb.dut.toe_host_irq.value):
+            tb.error(f"toe_host_irq low with IRQ_STATUS {status:#x} enabled")
+        await tb.write(rm.IRQ_STATUS, status)
+        await tb.cycles(4)
+        after = await tb.read(rm.IRQ_STATUS)
+        if after or int(tb.dut.toe_host_irq.value):
+            tb.error(f"IRQ_STATUS {after:#x} and toe_host_irq {int(tb.dut.toe_host_irq.value)} after writing ones")
+        await tb.write(rm.IRQ_MASK, 0)
+
+    await tb.write(rm.IP_TTL, 5)
+    tb.model.ttl = 5
+    order = await simple_order(tb, 0, 0)
+    results["order with TTL 5"] = rm.outcome_name(await wait_done(tb, order))
+    await tb.quiesce()
+    await tb.cycles(400)
+    await tb.write(rm.IP_TTL, 64)
+    tb.model.ttl = 64
+    return results
+
+
 @cocotb.test()
 async def test_rules_regs(dut):
     tb = await standard_setup(dut, "rules_regs", sessions=(0, 1, 2, 3), seed=17,
                               session_config=lambda s: {2: {"mss": 64}, 3: {"quota": 1}}.get(s, {}),
                               templates={0: Template(body(64, 5), [(8, 4)], 40, 0x4321)})
-    results = {"commands": await command_rules(tb), "templates": await template_rules(tb),
+    results = {"interrupt and TTL": await irq_and_ttl(tb), "commands": await command_rules(tb),
+               "templates": await template_rules(tb),
                "arms": await arm_rules(tb), "addresses": await address_rules(tb)}
     await tb.cycles(600)
     tb.record(**results)

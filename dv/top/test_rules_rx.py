@@ -6,10 +6,12 @@ from scapy.all import IP, TCP, IPOption_EOL, IPOption_NOP, Ether, raw
 from env import regmap as rm
 from env.model import Template
 from env.tb import standard_setup, wait_reply
+from scenarios.control import command, wait_state
 from scenarios.wire import WireLog
 
 DATA_SESSION = 6
 SUM_SESSION = 7
+DRAINED_SESSION = 8
 
 # label, TCP flags, ACK number past the engine's snd_nxt, slow-path reason
 FREEZES = [
@@ -148,7 +150,7 @@ async def order_case(tb):
 
 @cocotb.test()
 async def test_rules_rx_freeze(dut):
-    tb = await standard_setup(dut, "rules_rx_freeze", sessions=range(8), seed=88,
+    tb = await standard_setup(dut, "rules_rx_freeze", sessions=range(9), seed=88,
                               templates={0: Template(bytes(range(64)), [(8, 4)], 40, 0x1234)})
     wire = WireLog(tb)
     await tb.write(rm.IRQ_MASK, 1)
@@ -156,6 +158,13 @@ async def test_rules_rx_freeze(dut):
     for index, (label, flags, beyond, reason) in enumerate(FREEZES):
         results[label] = await freeze_case(tb, wire, index, label, flags, beyond, reason)
     results["before the flags"] = await order_case(tb)
+
+    # a DRAINED session freezes too
+    await command(tb, rm.CMD_DRAIN, DRAINED_SESSION)
+    await wait_state(tb, DRAINED_SESSION, rm.STATE_DRAINED)
+    tb.model.sessions[DRAINED_SESSION].state = rm.STATE_DRAINED
+    results["SYN on a DRAINED session"] = await freeze_case(tb, wire, DRAINED_SESSION, "SYN on a DRAINED session",
+                                                            "SA", 0, rm.REASON_CONTROL)
     await tb.cycles(600)
     tb.record(cases=results)
     tb.finish()
