@@ -29,6 +29,12 @@ Failing tests and surviving faults
        pass but made test_rx_window_update see a pure ACK before the word
        that made the update due, which was not explained in time, so that
        change was taken back.
+   * - ``test_rx_dup_ack_window_25g``, ``test_rx_dup_ack_window_10g``
+     - The strategy drains 500 bytes before the second and the third of
+       three segments past a hole. The engine's duplicate ACKs carry the
+       window of that moment (6,192, 6,692 and 7,192 bytes), so a peer that
+       counts by RFC 5681 sees one duplicate and waits for its RTO. This is
+       the weakness "Window of a duplicate ACK" below.
 
 Targets and checks not met or not run
 -------------------------------------

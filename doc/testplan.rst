@@ -483,6 +483,19 @@ either.
      - 3, 6 and 17 segments past a hole, duplicate ACKs behind orders, the
        limit of 15
      -
+   * - ``test_rx_dup_ack_window_25g``, ``test_rx_dup_ack_window_10g``
+     - Four 500-byte segments wait in the buffer with ``tready`` low, then a
+       segment is lost and three 100-byte segments follow it, with one
+       500-byte packet drained before the second and before the third. The
+       peer counts a duplicate only when the ACK number and window equal
+       those of the frame before and it carries no data (RFC 5681, section
+       2), and resends the lost segment on the third. That must happen
+       within three times 32 + ``ACK_BOUND`` + 200 cycles of the last
+       segment, so without an RTO, and every duplicate must carry the window
+       sent before the hole. The fill is acknowledged and every byte reaches
+       the strategy once and in order.
+     - drained bytes below the update threshold between duplicates
+     -
    * - ``test_rx_ooo_limit``
      - Eight held segments over sessions 0, 1 and 2 (3, 3 and 2), then a
        ninth past the hole of session 3: the ninth is dropped,
