@@ -35,6 +35,11 @@ Failing tests and surviving faults
        window of that moment (6,192, 6,692 and 7,192 bytes), so a peer that
        counts by RFC 5681 sees one duplicate and waits for its RTO. This is
        the weakness "Window of a duplicate ACK" below.
+   * - ``test_rules_arm_at_activation``
+     - An arm three cycles after the cycle in which the ``ACTIVATE`` write
+       was taken is refused ``SESSION``, and the first one accepted comes a
+       cycle later. The specification has the write take effect in the cycle
+       after the handshake and refuses arms only in that cycle and the next.
 
 Targets and checks not met or not run
 -------------------------------------

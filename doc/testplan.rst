@@ -598,6 +598,26 @@ either.
      - refused commands and commits, edge descriptors, ``MSS``, ``QUOTA``
        and ``TEMPLATE`` refusals
      -
+   * - ``test_rules_arm_at_activation``
+     - The ``ACTIVATE`` write is driven from the testbench's cycle loop, so
+       the cycle in which both its address and data are taken is known
+       exactly, and an arm of the session is placed in every cycle from two
+       before it to ten after it. Every arm up to two cycles after the
+       handshake (the activation cycle and the next) must be refused
+       ``SESSION`` and the arm three cycles after it accepted. Two sessions.
+     - the first cycle an arm of a new session is accepted
+     -
+   * - ``test_rules_template_busy``
+     - A write line, a commit and an invalidate of a 512-byte template are
+       written three cycles after an order of it is armed, and the order is
+       committed 30 cycles after the arm. ``TMPL_STATUS`` must read busy
+       right after each command, and each order goes out with the message
+       it was armed with (the line write changes the last line, which the
+       frame reads last). After the line write a new commit gives the sum of
+       the new message and orders carry it, and after the invalidate the
+       template is invalid and an arm is refused ``TEMPLATE``.
+     - write line, commit and invalidate while an order holds the template
+     -
 
 Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
 top-level test yet. The outcome ``SESSION`` (drain and freeze), window probes

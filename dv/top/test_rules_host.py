@@ -36,14 +36,15 @@ async def transmit_limits(tb):
     start = tb.cycle
 
     # 1,519 bytes are dropped and counted, 1,518 go out as given
-    long = host_frame(tb, 1519, 1)
+    oversize = host_frame(tb, 1519, 1)
     longest = host_frame(tb, 1518, 2)
-    tb.host_send(long)
+    tb.host_send(oversize)
     tb.host_send(longest)
     await tb.until(lambda: sent_on_wire(tb, longest, start), 8000, "the 1,518-byte host frame on the wire")
     await tb.cycles(400)
-    if sent_on_wire(tb, long[:1518], start) or any(len(f.frame) > 1518 for f in tb.tx_frames if f.start_cycle >= start):
-        tb.error("the 1,519-byte host frame reached the wire")
+    wire = [f for f in tb.tx_frames if f.start_cycle >= start]
+    if len(wire) != 1:
+        tb.error(f"{len(wire)} frames on the wire for a 1,519-byte and a 1,518-byte host frame, expected 1")
     results["host_tx_drop"] = await tb.counter("host_tx_drop") - drops
     if results["host_tx_drop"] != 1:
         tb.error(f"host_tx_drop counted {results['host_tx_drop']}, expected 1")

@@ -3,7 +3,7 @@
 import cocotb
 
 from env import regmap as rm
-from env.model import Template
+from env.model import Session, Template
 from env.tb import simple_order, standard_setup, wait_done, wait_reply
 
 UNMAPPED = [0x0008, 0x000C, 0x0058, 0x005C, 0x006C, 0x0070, 0x0074, 0x0078, 0x007C, 0x0130, 0x013C, 0x0148,
@@ -224,6 +224,106 @@ async def test_rules_regs(dut):
                "templates": await template_rules(tb),
                "arms": await arm_rules(tb), "addresses": await address_rules(tb)}
     await tb.cycles(600)
+    tb.record(**results)
+    tb.check_streams()
+    tb.finish()
+
+
+class ExactWrite:
+    """One register write driven and watched from the testbench's own cycle loop.
+
+    tb.write sees the handshake from a coroutine of its own, which may run before or after
+    the cycle loop at an edge, so its cycle is known only to one either way.
+    """
+
+    def __init__(self, tb, address, value, at):
+        self.tb = tb
+        self.address = address
+        self.value = value
+        self.at = at
+        self.taken = {"aw": None, "w": None}
+        self.response = None
+        self.drive_next = tb._drive_next
+        self.sample = tb._sample
+        tb._drive_next = self._drive
+        tb._sample = self._watch
+        tb.axi_busy_w = True
+
+    def _drive(self, cycle):
+        self.drive_next(cycle)
+        if cycle == self.at:
+            dut = self.tb.dut
+            dut.host_toe_awaddr.value = self.address
+            dut.host_toe_wdata.value = self.value
+            dut.host_toe_wstrb.value = 0xF
+            dut.host_toe_awvalid.value = 1
+            dut.host_toe_wvalid.value = 1
+            dut.host_toe_bready.value = 1
+
+    def _watch(self, cycle):
+        self.sample(cycle)
+        if cycle < self.at or self.response is not None:
+            return
+        dut = self.tb.dut
+        for channel, ready, valid in (("aw", dut.toe_host_awready, dut.host_toe_awvalid),
+                                      ("w", dut.toe_host_wready, dut.host_toe_wvalid)):
+            if self.taken[channel] is None and int(ready.value):
+                self.taken[channel] = cycle
+                valid.value = 0
+        if None not in self.taken.values() and int(dut.toe_host_bvalid.value):
+            self.response = cycle
+            dut.host_toe_bready.value = 0
+            self.tb._drive_next = self.drive_next
+            self.tb._sample = self.sample
+            self.tb.axi_busy_w = False
+
+    @property
+    def handshake(self):
+        return max(self.taken.values())
+
+
+@cocotb.test()
+async def test_rules_arm_at_activation(dut):
+    """Arms in every cycle around the write that activates a session: refused SESSION up to the
+    cycle after the activation, which is the cycle after the write's handshake."""
+    tb = await standard_setup(dut, "rules_arm_at_activation", sessions=(), seed=29,
+                              templates={0: Template(body(64, 6), [(8, 4)], 40, 0x5555)})
+    results = {}
+    for index in (4, 5):
+        session = Session(index, rto=2_000_000, quota=64)
+        for address, value in session.staging():
+            await tb.write(address, value)
+        tb.model.sessions[index] = session
+        tb.peer.attach(session)
+        at = tb.cycle + 10
+        write = ExactWrite(tb, rm.SESSION_CMD, rm.CMD_ACTIVATE | index << 8, at)
+        tb.reply_override = {rm.SESSION, rm.ACCEPT, rm.BUSY}
+        orders = []
+        for cycle in range(at - 2, at + 10):
+            order = tb.arm(index, 0, at=cycle)
+            tb.late(order, 0, 0x0A0B0C0D + cycle, at=cycle + 2)
+            tb.commit(order, at=cycle + 2)
+            orders.append(order)
+        await tb.until(lambda: write.response is not None and orders[-1].reply is not None, 200,
+                       "write response and replies")
+        tb.reply_override = None
+        session.state = rm.STATE_ACTIVE
+        replies = {order.arm_cycle - write.handshake: rm.REPLY_NAMES[order.reply] for order in orders}
+        results[f"session {index}"] = {"handshake_after_valid": write.handshake - at, "replies": replies}
+        for offset, reply in replies.items():
+            if offset <= 2 and reply != "SESSION":
+                tb.error(f"session {index}: arm {offset} cycles after the activating write was taken "
+                         f"replied {reply}, expected SESSION")
+        if replies.get(3) != "ACCEPT":
+            tb.error(f"session {index}: arm 3 cycles after the activating write was taken replied "
+                     f"{replies.get(3)}, expected ACCEPT")
+        status = await tb.command_wait(rm.SESSION_CMD_STATUS)
+        state = await tb.read(rm.session_state(index))
+        if status & REFUSED or state & 7 != rm.STATE_ACTIVE:
+            tb.error(f"session {index}: activate status {status:#x}, state {state:#x}")
+        session.generation = (state >> 8) & 0xF
+        await tb.quiesce()
+        await tb.cycles(400)
     tb.record(**results)
     tb.check_streams()
     tb.finish()
