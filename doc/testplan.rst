@@ -614,9 +614,12 @@ either.
        right after each command, and each order goes out with the message
        it was armed with (the line write changes the last line, which the
        frame reads last). After the line write a new commit gives the sum of
-       the new message and orders carry it, and after the invalidate the
-       template is invalid and an arm is refused ``TEMPLATE``.
-     - write line, commit and invalidate while an order holds the template
+       the new message within 2,000 cycles and orders carry it. An
+       invalidate of another template written while the commit waits is
+       ignored. After the invalidate the template is invalid and an arm is
+       refused ``TEMPLATE``.
+     - write line, commit and invalidate while an order holds the template,
+       a command written while busy
      -
 
 Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
