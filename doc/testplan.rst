@@ -607,6 +607,14 @@ either.
        ``SESSION`` and the arm three cycles after it accepted. Two sessions.
      - the first cycle an arm of a new session is accepted
      -
+   * - ``test_rules_snapshot_at_commit``
+     - A ``SNAPSHOT`` write placed like the activation above, with an
+       order's commit point from two cycles before to three cycles after the
+       cycle the snapshot is taken in (the cycle after the handshake).
+       ``SNAP_SND_NXT`` must hold the advanced ``snd_nxt`` only for a commit
+       point before that cycle, and the old one from that cycle on.
+     - snapshot in the cycle ``snd_nxt`` changes
+     -
    * - ``test_rules_template_busy``
      - A write line, a commit and an invalidate of a 512-byte template are
        written three cycles after an order of it is armed, and the order is
