@@ -579,6 +579,16 @@ either.
        3,000, and the other three reach the host whole and in order.
      - 1,518 and 1,519 bytes, empty frame, FIFO overflow
      -
+   * - ``test_rules_host_bound``
+     - Orders of 128 bytes on eight sessions are armed in every cycle, so
+       they fill the line, while host frames of 60, 200, 600 and 1,500 bytes
+       arrive with ``HOST_BOUND`` 256. Each must start within
+       ``HOST_BOUND`` plus one order frame (27 cycles) plus 32 cycles of the
+       cycle its last word was taken, and go out once. Arm replies are not
+       judged, because a host frame that goes ahead moves the start of a
+       waiting order.
+     - host frame past its bound under full order load
+     -
    * - ``test_rules_regs``
      - ``IRQ_STATUS`` keeps its bits on a write of zeros and clears them on
        a write of ones, and ``toe_host_irq`` follows ``IRQ_MASK``. An order

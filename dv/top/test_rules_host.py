@@ -4,11 +4,16 @@ import cocotb
 from scapy.all import Ether, raw
 
 from env import regmap as rm
+from env.model import Template
 from env.tb import standard_setup
+from scenarios.control import settings
 
 HOST_MAC = "02:00:00:00:99:02"
 ETHERTYPE = 0x88B5
 HOST_DROPPED = 1 << 2
+HOST_BOUND = 256
+ORDER_SESSIONS = 8
+ORDER_FRAME_CYCLES = 27  # 128-byte order, preamble, FCS and gap at 25G
 
 
 def host_frame(tb, length, seed):
@@ -119,4 +124,58 @@ async def test_rules_host(dut):
     await tb.write(rm.IRQ_MASK, HOST_DROPPED)
     results = {"transmit": await transmit_limits(tb), "receive": await receive_overflow(tb)}
     tb.record(**results)
+    tb.finish()
+
+
+@cocotb.test()
+async def test_rules_host_bound(dut):
+    """Host frames while orders fill the line go out within HOST_BOUND and one order frame."""
+    tb = await standard_setup(dut, "rules_host_bound", sessions=range(ORDER_SESSIONS), seed=92,
+                              templates={0: Template(bytes(range(128)), [], None, 0)},
+                              session_config=lambda s: {"quota": 64, "snd_wnd": 1 << 20, "send_scale": 4})
+    await settings(tb, host_bound=HOST_BOUND)
+    # A host frame that goes ahead of a waiting order moves its start, which the reply check
+    # cannot follow, so replies are not judged here.
+    tb.reply_override = {rm.ACCEPT, rm.BUSY}
+    frames = [host_frame(tb, length, 50 + length) for length in (60, 200, 600, 1500)]
+    complete = {}
+    session = 0
+    start = tb.cycle
+    sent = 0
+    while tb.cycle - start < 8000:
+        now = tb.cycle - start
+        if now >= 1000 and now % 1500 == 0 and sent < len(frames):
+            tb.host_send(frames[sent])
+            sent += 1
+        if tb.host_tx_words is None and not tb.host_tx_queue and sent and sent - 1 not in complete:
+            complete[sent - 1] = tb.cycle
+        order = tb.arm(session, 0)
+        tb.commit(order, at=order.arm_cycle + 2)
+        session = (session + 1) % ORDER_SESSIONS
+        await tb.cycles(1)
+    await tb.cycles(4)
+    tb.reply_override = None
+    await tb.quiesce(limit=40000)
+    await tb.cycles(600)
+
+    waits = {}
+    for number, frame in enumerate(frames):
+        seen = [f for f in tb.tx_frames if f.status == "good" and f.frame == frame.ljust(60, b"\0")]
+        if number not in complete or not seen:
+            tb.error(f"host frame of {len(frame)} bytes: complete in the FIFO {complete.get(number)}, "
+                     f"on the wire {len(seen)} times")
+            continue
+        waits[len(frame)] = seen[0].start_cycle - complete[number]
+        if len(seen) != 1:
+            tb.error(f"host frame of {len(frame)} bytes went out {len(seen)} times")
+    orders = [f for f in tb.tx_frames if f.status == "good" and len(f.frame) == 14 + 20 + 20 + 128]
+    limit = HOST_BOUND + ORDER_FRAME_CYCLES + 32
+    for length, wait in waits.items():
+        if wait > limit:
+            tb.error(f"host frame of {length} bytes started {wait} cycles after it was complete, "
+                     f"limit HOST_BOUND + one order frame + 32 = {limit}")
+    tb.record(host_waits=waits, limit=limit, order_frames=len(orders))
+    if len(orders) < 200:
+        tb.error(f"only {len(orders)} order frames, so the orders did not fill the line")
+    tb.check_streams()
     tb.finish()

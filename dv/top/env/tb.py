@@ -431,12 +431,13 @@ class Testbench:
     def _check_order_frame(self, order, frame, packet):
         from scapy.all import TCP  # noqa: PLC0415
         order.frame = frame
-        if packet is None or TCP not in packet:
+        if packet is None:
             self.error(f"order tag {order.tag}: frame is not TCP")
             return
-        tcp = packet[TCP]
-        payload = bytes(tcp.payload)[:order.template.length]
-        if tcp.seq != order.seq or len(payload) != order.template.length:
+        # A good frame that is not TCP is a host frame that went first.
+        tcp = packet[TCP] if TCP in packet else None
+        payload = bytes(tcp.payload)[:order.template.length] if tcp is not None else b""
+        if tcp is None or tcp.seq != order.seq or len(payload) != order.template.length:
             # Not this order: a retransmission or another frame went first.
             order.frame_start = None
             order.start_take = None
