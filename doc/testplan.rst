@@ -568,6 +568,14 @@ either.
      - freeze at the limit, limit 0, RTO doubling to ``RTO_MAX``, RTO back
        to its base
      -
+   * - ``test_rules_retransmit_bound``
+     - Three times an order of session 0 (RTO 20 µs) is lost at the peer
+       while 128-byte orders of seven other sessions are armed in every
+       cycle. The retransmission must start within ``RETRANS_BOUND`` (256)
+       plus one order frame plus 4 µs of the RTO, with order frames going
+       out ahead of it until then.
+     - retransmission past its bound under full order load
+     -
    * - ``test_rules_host``
      - A 1,519-byte frame from the host is dropped and counted in
        ``host_tx_drop`` and a 1,518-byte one goes out as given. A frame of

@@ -143,3 +143,56 @@ async def test_rules_expiry_limit(dut):
     tb.record(**results)
     tb.check_streams()
     tb.finish()
+
+
+@cocotb.test()
+async def test_rules_retransmit_bound(dut):
+    """An RTO retransmission while orders fill the line goes out within RETRANS_BOUND and one order frame."""
+    retrans_bound = 256
+    order_frame_cycles = 27
+    tb = await standard_setup(dut, "rules_retransmit_bound", sessions=range(8), seed=24, tick_period=TICK_PERIOD,
+                              session_config=lambda s: {"rto": RTO_US if s == 0 else 2_000_000, "quota": 64,
+                                                        "snd_wnd": 1 << 20, "send_scale": 4},
+                              templates={0: Template(bytes(range(64)), [(8, 4)], 40, 0x0F0F),
+                                         1: Template(bytes((3 * k) & 0xFF for k in range(128)), [], None, 0)},
+                              watchdog=60_000)
+    await settings(tb, retrans_bound=retrans_bound)
+    wire = WireLog(tb)
+    results = {}
+    for round_number in range(3):
+        tb.peer.drop_data_frames = 1
+        tb.peer.drop_filter = lambda peer, tcp: peer.session.index == 0
+        lost = await committed_order(tb, 0)
+        await tb.until(lambda: lost.start_take is not None, 400, "start of the order to be lost")
+        due = lost.commit_cycle + RTO_US * CYCLES_PER_US
+
+        # orders of the other sessions in every cycle until well past the expiry
+        tb.reply_override = {rm.ACCEPT, rm.BUSY}
+        session = 1
+        while tb.cycle < due + retrans_bound + 600:
+            order = tb.arm(session, 1)
+            tb.commit(order, at=order.arm_cycle + 2)
+            session = session % 7 + 1
+            await tb.cycles(1)
+        await tb.cycles(4)
+        tb.reply_override = None
+        await tb.quiesce(limit=20000)
+        resent = retransmissions(wire, lost)
+        if not resent:
+            tb.error(f"round {round_number}: the lost order was not sent again")
+            continue
+        wait = resent[0].start - due
+        results[f"round {round_number}"] = wait
+        limit = retrans_bound + order_frame_cycles + SLACK_US * CYCLES_PER_US
+        if wait > limit:
+            tb.error(f"round {round_number}: retransmission started {wait} cycles after the RTO, "
+                     f"limit RETRANS_BOUND + one order frame + {SLACK_US} us = {limit}")
+        between = [f for f in wire.frames if f.good and due < f.start < resent[0].start and f.payload]
+        results[f"round {round_number} frames ahead"] = len(between)
+        if len(between) < 4:
+            tb.error(f"round {round_number}: only {len(between)} frames between the RTO and the retransmission, "
+                     f"so the orders did not hold it back")
+        await tb.cycles(400)
+    tb.record(retransmission_waits=results)
+    tb.check_streams()
+    tb.finish()
