@@ -633,6 +633,15 @@ either.
        point before that cycle, and the old one from that cycle on.
      - snapshot in the cycle ``snd_nxt`` changes
      -
+   * - ``test_rules_teardown_at_commit``
+     - ``DRAIN`` and ``FREEZE`` written like the activation above, each on a
+       session of its own, with the order's commit point from two cycles
+       before to two cycles after the cycle the command takes effect. A
+       commit point before it sends the order whole, one after it ends the
+       order ``SESSION`` with an error block and a done within 4 cycles.
+       Drained sessions reach DRAINED and frozen ones stay FROZEN.
+     - commit point against drain and freeze, cycle by cycle
+     -
    * - ``test_rules_template_busy``
      - A write line, a commit and an invalidate of a 512-byte template are
        written three cycles after an order of it is armed, and the order is
@@ -728,6 +737,10 @@ the reading given here.
        back by the receive scale. Once the buffer is drained, that value
        must be within the update threshold of the drained window, at every
        receive scale.
+   * - A ``DRAIN`` or ``FREEZE`` that takes effect in the cycle of an
+       order's commit point.
+     - Either outcome is taken. The engine sends the order
+       (``test_rules_teardown_at_commit``).
    * - A stray commit and abort in one cycle.
      - ``stray_command`` may count them as one event or two.
    * - When a retransmission whose message was acknowledged "ends", freeing
