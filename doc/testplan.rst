@@ -633,6 +633,15 @@ either.
        point before that cycle, and the old one from that cycle on.
      - snapshot in the cycle ``snd_nxt`` changes
      -
+   * - ``test_rules_ack_to_arm_25g``, ``test_rules_ack_to_arm_10g``
+     - A session whose 128-byte window is full, and one whose quota of one
+       cell is held, each get the peer's ACK of their order while an arm is
+       placed in every cycle. Every arm before the first accept must be
+       refused ``WINDOW`` or ``QUOTA``, and the first accept must come no
+       earlier than the ACK's last block and at most 25 cycles after it.
+       Three rounds each.
+     - ACK to arm latency for the window and the quota, both speeds
+     -
    * - ``test_rules_teardown_at_commit``
      - ``DRAIN`` and ``FREEZE`` written like the activation above, each on a
        session of its own, with the order's commit point from two cycles
