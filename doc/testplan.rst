@@ -580,12 +580,14 @@ either.
      - A 1,519-byte frame from the host is dropped and counted in
        ``host_tx_drop`` and a 1,518-byte one goes out as given. A frame of
        zero bytes (one word with ``tkeep`` 0) is dropped without a count and
-       the frame behind it goes out. With ``host_toe_rx_tready`` low, frames
+       the frame behind it goes out. An 800-byte frame whose second half
+       comes 300 cycles after its first starts only after its last word. With ``host_toe_rx_tready`` low, frames
        of 1,400, 1,400, 1,400 and 200 bytes arrive for the host: the third
        does not fit in the 4 KiB FIFO and is dropped whole
        (``host_rx_rollback`` 1, ``IRQ_STATUS`` bit 2), ``HOST_LEVEL`` reads
        3,000, and the other three reach the host whole and in order.
-     - 1,518 and 1,519 bytes, empty frame, FIFO overflow
+     - 1,518 and 1,519 bytes, empty frame, a pause inside a host frame,
+       FIFO overflow
      -
    * - ``test_rules_host_bound``
      - Orders of 128 bytes on eight sessions are armed in every cycle, so

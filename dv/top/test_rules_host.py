@@ -70,6 +70,25 @@ async def transmit_limits(tb):
     results["host_tx_frame"] = await tb.counter("host_tx_frame") - frames
     if results["host_tx_frame"] != 2:
         tb.error(f"host_tx_frame counted {results['host_tx_frame']}, expected 2")
+    # a frame whose second half comes 300 cycles after its first starts only once it is complete
+    frame = host_frame(tb, 800, 4)
+    start = tb.cycle
+    tb.host_send(frame)
+    words = tb.host_tx_queue.pop()
+    half = len(words) // 2
+    tb.host_tx_queue.append(words[:half])
+    await tb.until(lambda: tb.host_tx_words is None and not tb.host_tx_queue, 400, "first half taken")
+    await tb.cycles(300)
+    tb.host_tx_queue.append(words[half:])
+    await tb.until(lambda: tb.host_tx_words is None and not tb.host_tx_queue, 400, "second half taken")
+    complete = tb.cycle
+    await tb.until(lambda: sent_on_wire(tb, frame, start), 4000, "the frame sent in two halves")
+    wire = [f for f in tb.tx_frames if f.start_cycle >= start]
+    results["split frame start after its last word"] = wire[0].start_cycle - complete
+    if len(wire) != 1 or wire[0].start_cycle < complete:
+        tb.error(f"host frame sent in two halves: {len(wire)} frames, first started in cycle "
+                 f"{wire[0].start_cycle}, its last word was taken in cycle {complete}")
+
     status = await tb.read(rm.IRQ_STATUS)
     results["irq_status_after_transmit_drop"] = status
     await tb.write(rm.IRQ_STATUS, status)
