@@ -556,6 +556,19 @@ either.
        DRAINED session freezes it as well.
      - every freezing segment, reasons 0 and 3 to 6, freeze from DRAINED
      -
+   * - ``test_rules_rx_overlap``
+     - One session with timestamps. A segment that starts 50 bytes before
+       ``rcv_nxt`` delivers only its new bytes. A fill that overlaps a held
+       segment by 50 bytes is delivered, then the held one trimmed. A
+       segment that overlaps a held one is dropped with an immediate
+       duplicate ACK (``tcp_rx_ooo_drop``). Old data and data past the right
+       edge are dropped with an immediate ACK (``tcp_rx_old_drop``). The
+       payload stream must equal the peer's bytes once and in order, and
+       every immediate ACK carries as TSecr the TSval of the last segment
+       that started at ``rcv_nxt``.
+     - front and back overlaps, overlap with a held segment, old and
+       out-of-window data, ``ts_recent`` rule
+     -
    * - ``test_rules_expiry_limit``
      - With ``EXPIRY_LIMIT`` 3, an RTO of 20 µs and ``RTO_MAX`` 80 µs on a
        32-cycle tick, an unacknowledged order is sent again at 20 and 60 µs
