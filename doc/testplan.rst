@@ -192,18 +192,18 @@ Tests
      - DR-06
    * - ``test_random_5000``, ``test_random_10g``
      - 5,000 accepted arms at 25G and 1,000 at 10G over 32 sessions and six
-       templates, exactly 30 % of them given an abort at a random cycle, 3 %
-       of late words at random (often too late) cycles. The strategy model
-       arms only when the model accepts at the end of the arm cycle (nothing
-       undecided, no committed order waiting for its start block, resources
-       to spare) and counts a refusal apart. So an arm can fall in the cycle
-       of the abort before it or one or two cycles later, and a left-over
-       word, commit or abort of an earlier order can fall in the arm cycle or
-       the next. Each of these five cases must occur in the run. Every
-       reply and done against the model, every committed frame good, every
-       other frame ended by its error block or never started, byte streams without gap or duplicate, ``snd_nxt`` by
-       snapshot, every received frame counted good, pool back to 512,
-       tshark clean.
+       templates, exactly 30 % of them given an abort at a random cycle, 3 % of
+       late words at random (often too late) cycles. The strategy model arms
+       only when the model accepts at the end of the arm cycle (nothing
+       undecided, no committed order waiting for its start block, resources to
+       spare) and counts a refusal apart. So an arm can fall in the cycle of
+       the abort before it or one or two cycles later, and a left-over word,
+       commit or abort of an earlier order can fall in the arm cycle or the
+       next. Each of these five cases must occur in the run. Every reply and
+       done against the model, every committed frame good, every other frame
+       ended by its error block or never started, byte streams without gap or
+       duplicate, ``snd_nxt`` by snapshot, every received frame counted good,
+       pool back to 512, tshark clean.
      - sequence wrap past 2^32, plain, VLAN, timestamps and both, all
        outcomes but ``LINK_FAULT`` and ``SESSION``
      - DR-01, DR-02
@@ -591,14 +591,15 @@ either.
      -
    * - ``test_rules_host``
      - A 1,519-byte frame from the host is dropped and counted in
-       ``host_tx_drop`` and a 1,518-byte one goes out as given. A frame of
-       zero bytes (one word with ``tkeep`` 0) is dropped without a count and
-       the frame behind it goes out. An 800-byte frame whose second half
-       comes 300 cycles after its first starts only after its last word. With ``host_toe_rx_tready`` low, frames
-       of 1,400, 1,400, 1,400 and 200 bytes arrive for the host: the third
-       does not fit in the 4 KiB FIFO and is dropped whole
-       (``host_rx_rollback`` 1, ``IRQ_STATUS`` bit 2), ``HOST_LEVEL`` reads
-       3,000, and the other three reach the host whole and in order.
+       ``host_tx_drop`` and a 1,518-byte one goes out as given. A frame of zero
+       bytes (one word with ``tkeep`` 0) is dropped without a count and the
+       frame behind it goes out. An 800-byte frame whose second half comes 300
+       cycles after its first starts only after its last word. With
+       ``host_toe_rx_tready`` low, frames of 1,400, 1,400, 1,400 and 200 bytes
+       arrive for the host: the third does not fit in the 4 KiB FIFO and is
+       dropped whole (``host_rx_rollback`` 1, ``IRQ_STATUS`` bit 2),
+       ``HOST_LEVEL`` reads 3,000, and the other three reach the host whole and
+       in order.
      - 1,518 and 1,519 bytes, empty frame, a pause inside a host frame,
        FIFO overflow
      -
@@ -613,21 +614,19 @@ either.
      - host frame past its bound under full order load
      -
    * - ``test_rules_regs``
-     - ``IRQ_STATUS`` keeps its bits on a write of zeros and clears them on
-       a write of ones, and ``toe_host_irq`` follows ``IRQ_MASK``. An order
-       goes out with the TTL written to ``IP_TTL``. Session command codes 0,
-       6 and 7 and an activate of an ACTIVE session are refused without busy
-       and change nothing. Nine descriptors that
-       break one rule each (length 31 and 513, fields of 0 and 9 bytes, a
-       field past the end, overlapping fields, compensation field inside,
-       before the last field or past the end) are refused, leave the
-       template invalid and the sum in ``TMPL_STATUS`` unchanged. Four at
-       the edges of the rules are taken and their orders go out. After an
-       invalidate an arm is refused ``TEMPLATE``. A message over the
-       session MSS is refused ``MSS`` and a second message over a quota of
-       one cell ``QUOTA``. Then 21 addresses not in the map read zero after
-       a write of all ones, and writes to 11 read-only registers are
-       ignored.
+     - ``IRQ_STATUS`` keeps its bits on a write of zeros and clears them on a
+       write of ones, and ``toe_host_irq`` follows ``IRQ_MASK``. An order goes
+       out with the TTL written to ``IP_TTL``. Session command codes 0, 6 and 7
+       and an activate of an ACTIVE session are refused without busy and change
+       nothing. Nine descriptors that break one rule each (length 31 and 513,
+       fields of 0 and 9 bytes, a field past the end, overlapping fields,
+       compensation field inside, before the last field or past the end) are
+       refused, leave the template invalid and the sum in ``TMPL_STATUS``
+       unchanged. Four at the edges of the rules are taken and their orders go
+       out. After an invalidate an arm is refused ``TEMPLATE``. A message over
+       the session MSS is refused ``MSS`` and a second message over a quota of
+       one cell ``QUOTA``. Then 21 addresses not in the map read zero after a
+       write of all ones, and writes to 11 read-only registers are ignored.
      - refused commands and commits, edge descriptors, ``MSS``, ``QUOTA``
        and ``TEMPLATE`` refusals
      -
