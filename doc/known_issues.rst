@@ -30,11 +30,13 @@ Failing tests and surviving faults
        that made the update due, which was not explained in time, so that
        change was taken back.
    * - ``test_rx_dup_ack_window_25g``, ``test_rx_dup_ack_window_10g``
-     - The strategy drains 500 bytes before the second and the third of
-       three segments past a hole. The engine's duplicate ACKs carry the
-       window of that moment (6,192, 6,692 and 7,192 bytes), so a peer that
-       counts by RFC 5681 sees one duplicate and waits for its RTO. This is
-       the weakness "Window of a duplicate ACK" below.
+     - While segments past a hole arrive, the engine's duplicate ACKs carry
+       the window of their own moment, and window updates still go out. When
+       the strategy drains between the segments, a peer that counts
+       duplicates by RFC 5681 sees none at scale 0 and takes a window update
+       for one at scale 14, so it waits for its RTO or resends too early.
+       The tests expect the rule that holds the window field while the hole
+       is open, which is not yet in the specification.
    * - ``test_rules_arm_at_activation``
      - An arm three cycles after the cycle in which the ``ACTIVATE`` write
        was taken is refused ``SESSION``, and the first one accepted comes a

@@ -484,17 +484,25 @@ either.
        limit of 15
      -
    * - ``test_rx_dup_ack_window_25g``, ``test_rx_dup_ack_window_10g``
-     - Four 500-byte segments wait in the buffer with ``tready`` low, then a
-       segment is lost and three 100-byte segments follow it, with one
-       500-byte packet drained before the second and before the third. The
-       peer counts a duplicate only when the ACK number and window equal
-       those of the frame before and it carries no data (RFC 5681, section
-       2), and resends the lost segment on the third. That must happen
-       within three times 32 + ``ACK_BOUND`` + 200 cycles of the last
-       segment, so without an RTO, and every duplicate must carry the window
-       sent before the hole. The fill is acknowledged and every byte reaches
-       the strategy once and in order.
-     - drained bytes below the update threshold between duplicates
+     - In-order segments wait in the buffer with ``tready`` low, then a
+       segment is lost and three 100-byte segments follow it. The peer
+       counts a duplicate only when the ACK number and window equal those of
+       the frame before and it carries no data (RFC 5681, section 2), and
+       resends the lost segment on the third. At scale 0 (25G) the strategy
+       drains 1,000 bytes (below the update threshold) and then 2,000 bytes
+       (past it) between the segments, a 512-byte order of the session is on
+       the wire when the first segment arrives, and a window update waits
+       behind orders of another session when the hole opens. At scale 14
+       (10G, ``RX_WINDOW`` 32,768) the strategy drains 12,000 bytes, which
+       would raise the field from 1 to 2. Each time the resend must come
+       after the third segment and within three times 32 + ``ACK_BOUND`` +
+       200 cycles of it, so without an RTO. There must be one pure ACK per
+       held segment (one more allowed for the waiting update), every frame
+       of the session while the hole is open must carry the field of the
+       frame sent last before it, and the ACK of the filled gap the window
+       the buffer gives. Every byte reaches the strategy once and in order.
+     - drains below and past the threshold, order on the wire, waiting
+       update, scales 0 and 14
      -
    * - ``test_rx_ooo_limit``
      - Eight held segments over sessions 0, 1 and 2 (3, 3 and 2), then a
