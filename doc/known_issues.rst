@@ -25,6 +25,30 @@ Failing tests and surviving faults
        field 3 as well, so under the rule that judges updates on the rounded
        window no update is due, and one would repeat the previous ACK. The
        test's expectation is still the one of the byte rule.
+   * - ``test_range_rx_scale14_drained``
+     - At receive scale 14 with ``RX_WINDOW`` 32,768 the strategy drains
+       6,000 bytes. The engine sends a window update about every 1,500 bytes
+       drained, each with window field 1, and none after the last bytes
+       leave, so the peer is told 16,384 bytes while 32,768 are free until
+       new data arrives. The specification judges the opening on the window
+       in bytes before scaling, and the test expects it judged on the field
+       the peer is told. Judging it on the rounded window made this test
+       pass but made test_rx_window_update see a pure ACK before the word
+       that made the update due, which was not explained in time, so that
+       change was taken back.
+   * - ``test_rx_dup_ack_window_25g``, ``test_rx_dup_ack_window_10g``
+     - While segments past a hole arrive, the engine's duplicate ACKs carry
+       the window of their own moment, and window updates still go out. When
+       the strategy drains between the segments, a peer that counts
+       duplicates by RFC 5681 sees none at scale 0 and takes a window update
+       for one at scale 14, so it waits for its RTO or resends too early.
+       The tests expect the rule that holds the window field while the hole
+       is open, which is not yet in the specification.
+   * - ``test_rules_arm_at_activation``
+     - An arm three cycles after the cycle in which the ``ACTIVATE`` write
+       was taken is refused ``SESSION``, and the first one accepted comes a
+       cycle later. The specification has the write take effect in the cycle
+       after the handshake and refuses arms only in that cycle and the next.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -136,21 +160,17 @@ Features not built and weaknesses
        by 230 to 260 ps on several hundred endpoints (Goldfield-TOE design, Timing).
        No layout has been run, so neither build is confirmed after placement
        and routing.
-   * - Cycles the random runs leave out
-     - The random strategy places no arm within two cycles after an abort
-       and no command of an earlier order in the arm cycle or the next. Both
-       cases failed when the runs were written (a stray late word taken by
-       the next order, a ``BUSY`` refusal after an abort). The first now
-       passes in test_corner_early_late_word, the second in
-       test_corner_arm_after_abort, and the random runs have not been rerun with those
-       cycles. The fault runs also arm only after the committed order ahead
-       has ended, because a retransmission's start block cannot be told from
-       the order's until the frame ends.
-   * - Throughput test on 32 sessions
-     - The throughput test arms the 32 sessions in turn, one a cycle, but
-       the accepted arms fall into step with the frame period, so orders go
-       out on 18 of the 32 sessions only. Its cover point "orders on 32
-       sessions" is missed in ``make coverage``.
+   * - Arms behind a committed order in the fault runs
+     - The random fault runs arm only after the committed order ahead has
+       ended, because the testbench cannot tell a retransmission's start
+       block from the order's until the frame ends. The loss-free random
+       runs arm as soon as the order's start block is loaded.
+   * - Interrupt on a dropped host frame
+     - The specification names ``IRQ_STATUS`` bit 2 "host frame dropped"
+       and does not say whether a frame from the host dropped for its
+       length sets it. The engine sets it for a frame for the host dropped
+       at the FIFO and not for ``host_tx_drop``. test_rules_host checks the
+       first and records the second.
    * - Assertions in the coverage runs
      - The Verilator builds of ``make coverage`` leave assertions out,
        because Verilator 5.052 fails ``a_snd_nxt_moves`` and
