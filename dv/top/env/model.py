@@ -47,10 +47,10 @@ class Template:
         for (_, end), (start, _) in zip(spans, spans[1:]):
             if start < end:
                 return False
-        last_end = max((end for _, end in spans), default=0)
-        if self.comp_offset < last_end or self.comp_offset + 2 > self.length:
+        if self.comp_offset + 2 > self.length:
             return False
-        return True
+        # the compensation field may sit before, between or after the late fields
+        return all(self.comp_offset + 2 <= start or end <= self.comp_offset for start, end in spans)
 
     def special_bytes(self):
         positions = set()
@@ -123,6 +123,11 @@ class Template:
         """Block (from the start block) that holds the first byte of late field index."""
         offset, _ = self.late[index]
         return (lane + PREAMBLE_BYTES + header + offset) // 8
+
+    def due_block(self, index, lane, header):
+        """Block whose load the word of late field index must precede: its own first block, or
+        the compensation field's block if that comes first, because the field's value is in it."""
+        return min(self.field_block(index, lane, header), self.comp_block(lane, header))
 
     def terminate_block(self, lane, header):
         return (lane + PREAMBLE_BYTES + header + self.length + FCS_BYTES) // 8

@@ -1,5 +1,7 @@
 """64b/66b coding, scrambling and block-sequence checks after IEEE 802.3 Clause 49."""
 
+import collections
+
 MASK58 = (1 << 58) - 1
 MASK64 = (1 << 64) - 1
 
@@ -209,19 +211,25 @@ def frame_columns(frame, lane=0):
 class SequenceChecker:
     """Transmit block-type sequence after the Clause 49 transmit state diagram.
 
-    Every start must follow a control, terminate or error block, a frame holds
-    only data blocks until its terminate or error block, and nothing else may
-    appear inside or outside a frame.
+    Every start must follow a control or terminate block, a frame holds only
+    data blocks until its terminate or error block, and nothing else may appear
+    inside or outside a frame. The transmit diagram turns a start right after
+    an error block into another error block, so that start is flagged too. An
+    error block between frames is legal here. The far-end receiver catches the
+    one that costs a frame, right after a terminate block.
     """
 
     def __init__(self):
         self.in_frame = False
+        self.after_error = False
         self.errors = []
         self.count = 0
 
     def push(self, column, when=None):
         self.count += 1
         kind = column.kind
+        after_error = self.after_error
+        self.after_error = kind == "E"
         if self.in_frame:
             if kind == "D":
                 return
@@ -233,5 +241,69 @@ class SequenceChecker:
             return
         if kind == "S":
             self.in_frame = True
+            if after_error:
+                self.errors.append((when, f"start block (type {column.btype:#04x}) right after an error block"))
         elif kind in ("D", "T"):
             self.errors.append((when, f"{kind} block outside a frame"))
+
+
+class ReceiveStateMachine:
+    """Clause 49 receive state machine, as a far-end receiver applies it.
+
+    A terminate block is judged by the type of the next block, so it is held
+    until that block arrives. Every other block is decided at once. push()
+    returns the (column, tag) pairs that leave, in order, with a replaced block
+    turned into error characters. tag is whatever the caller passed with the
+    block, such as its index and take cycle.
+    """
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.state = "INIT"
+        self.held = None
+        self.replaced = collections.Counter()
+
+    def _replace(self, column, tag):
+        self.replaced[column.kind] += 1
+        self.replaced[f"{column.kind} after {self.state}"] += 1
+        return _error_column(column.btype), tag
+
+    def push(self, column, tag=None):
+        out = []
+        kind = column.kind
+        if self.held is not None:
+            held, held_tag = self.held
+            self.held = None
+            if kind in ("S", "C"):
+                self.state = "T"
+                out.append((held, held_tag))
+            else:
+                out.append(self._replace(held, held_tag))
+                self.state = "E"
+        if kind == "T":
+            if self.state in ("D", "E"):
+                # judged when the next block is known
+                self.held = (column, tag)
+            else:
+                out.append(self._replace(column, tag))
+                self.state = "E"
+            return out
+        if kind == "E":
+            self.state = "E"
+            out.append((column, tag))
+            return out
+        if self.state in ("INIT", "C", "T"):
+            allowed = {"C": "C", "S": "D"}
+        elif self.state == "D":
+            allowed = {"D": "D"}
+        else:
+            allowed = {"C": "C", "D": "D"}
+        if kind in allowed:
+            self.state = allowed[kind]
+            out.append((column, tag))
+        else:
+            out.append(self._replace(column, tag))
+            self.state = "E"
+        return out

@@ -15,6 +15,7 @@ def loopback_frames(rng):
     scrambler = pcs.Scrambler(rng.getrandbits(58))
     descrambler = pcs.Descrambler()
     checker = pcs.SequenceChecker()
+    receiver = pcs.ReceiveStateMachine()
     mac = MacReceiver()
     sent = []
     columns = [pcs.idle_column()] * 4
@@ -38,10 +39,12 @@ def loopback_frames(rng):
         if block_index < 2:
             continue
         checker.push(column, block_index)
-        done = mac.push(column, block_index, block_index)
-        if done is not None:
-            received.append(done)
+        for passed, index in receiver.push(column, block_index):
+            done = mac.push(passed, index, index)
+            if done is not None:
+                received.append(done)
     assert not checker.errors, checker.errors
+    assert not receiver.replaced, receiver.replaced
     assert len(received) == len(sent), (len(received), len(sent))
     for got, (frame, lane, aborted) in zip(received, sent):
         assert got.start_lane == lane
@@ -65,6 +68,26 @@ def sequence_rules():
     for column in (idle, data):
         checker.push(column)
     assert checker.errors, "data outside a frame must be flagged"
+    error = pcs.decode(pcs.SYNC_CTRL, pcs.error_payload())
+    checker = pcs.SequenceChecker()
+    for column in (idle, start, data, error, start):
+        checker.push(column)
+    assert checker.errors, "a start right after an error block must be flagged"
+    checker = pcs.SequenceChecker()
+    for column in (idle, start, data, error, idle, start):
+        checker.push(column)
+    assert not checker.errors, checker.errors
+
+    # the examples of the receive state machine in the specification
+    terminate = pcs.decode(*pcs.encode([0x11, pcs.XG_TERM] + [pcs.XG_IDLE] * 6, 0xFE))
+    kinds = {"I": idle, "S": start, "D": data, "T": terminate, "E": error}
+    for sent, passed in (("IDDTI", "IEDTI"), ("SDSDTI", "SDEDTI"), ("SDTDI", "SDEDE"), ("SDESDTI", "SDEEDTI")):
+        receiver = pcs.ReceiveStateMachine()
+        out = []
+        for letter in sent:
+            out += [column for column, _ in receiver.push(kinds[letter])]
+        seen = "".join("I" if column.kind == "C" else column.kind for column in out)
+        assert seen == passed[:len(seen)] and len(seen) >= len(sent) - 1, (sent, seen, passed)
 
 
 def compensation(rng):
@@ -76,11 +99,16 @@ def compensation(rng):
         for _ in range(rng.randrange(0, 5)):
             size = rng.randrange(1, 9)
             start = position + rng.randrange(0, 6)
-            if start + size + 2 > length:
+            if start + size > length:
                 break
             fields.append((start, size))
             position = start + size
-        comp = rng.randrange(position, length - 1)
+        # the compensation field anywhere that no late field covers
+        free = [offset for offset in range(length - 1)
+                if all(offset + 2 <= start or start + size <= offset for start, size in fields)]
+        if not free:
+            continue
+        comp = rng.choice(free)
         template = Template(bytes(rng.randrange(256) for _ in range(length)), fields, comp,
                             rng.randrange(0x10000))
         assert template.valid()

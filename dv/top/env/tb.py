@@ -64,6 +64,7 @@ class Testbench:
         self.take_cycles = []
         self.tx_descrambler = pcs.Descrambler()
         self.tx_checker = pcs.SequenceChecker()
+        self.tx_receiver = pcs.ReceiveStateMachine()
         self.tx_mac = MacReceiver()
         self.tx_blocks = 0
         self.tx_frames = []
@@ -194,6 +195,8 @@ class Testbench:
     def reset_monitors(self):
         """Forget everything in flight: a reset ends frames and orders without a trace."""
         self.tx_checker.in_frame = False
+        self.tx_checker.after_error = False
+        self.tx_receiver.reset()
         self.tx_mac.current = None
         self.tx_warmup = self.tx_blocks + 2
         self.accepted.clear()
@@ -388,12 +391,23 @@ class Testbench:
         if self.tx_checker.errors and len(self.tx_checker.errors) > getattr(self, "_seq_errors", 0):
             self._seq_errors = len(self.tx_checker.errors)
             self.error(f"illegal block sequence: {self.tx_checker.errors[-1][1]}")
-        if column.kind == "S":
-            self._tx_start(index, cycle, column)
-        frame = self.tx_mac.push(column, index, cycle)
+        # The far-end MAC sees the blocks as a Clause 49 receiver passes them on, so a
+        # frame that such a receiver drops never reaches the peer.
+        received = self.tx_receiver.push(column, (index, cycle))
+        frames = []
+        for block, (block_index, block_cycle) in received:
+            if block.kind == "S":
+                self._tx_start(block_index, block_cycle, block)
+            elif column.kind == "S" and block_index == index:
+                self.cover("start block dropped by the far-end receiver")
+                self.log.info("cycle %d: the far-end receiver replaced start block %d with error characters",
+                              cycle, index)
+            frame = self.tx_mac.push(block, block_index, block_cycle)
+            if frame is not None:
+                frames.append(frame)
         for callback in self.on_tx_block:
             callback(index, column, cycle)
-        if frame is not None:
+        for frame in frames:
             self._tx_frame(frame)
 
     def _tx_start(self, index, cycle, column):
@@ -641,7 +655,7 @@ class Testbench:
             if late_ok:
                 commit_point = last
         for index in range(len(template.late)):
-            load = self.load_cycle(order, template.field_block(index, lane, header))
+            load = self.load_cycle(order, template.due_block(index, lane, header))
             if load is None:
                 continue
             cycle = order.late_cycles.get(index)
@@ -1006,6 +1020,8 @@ class Testbench:
         if self.latency["late_to_block"]:
             values = self.latency["late_to_block"]
             self.record(late_to_block_max=max(v for v, _ in values))
+        replaced = sum(count for kind, count in self.tx_receiver.replaced.items() if " " not in kind)
+        self.record(far_end_replaced_blocks=replaced)
         self.record(errors=len(self.errors), cycles=self.cycle, rx_slips=self.rx_slips,
                     ip_id_gaps=self.peer.ip_id_gaps)
         kinds = {}
@@ -1096,9 +1112,9 @@ def check_error_block(tb, order):
         while not tb.request(expected):
             expected += 1
     elif outcome == rm.LATE_MISS:
-        blocks = [template.field_block(i, order.lane, header) for i in range(len(template.late))
+        blocks = [template.due_block(i, order.lane, header) for i in range(len(template.late))
                   if order.late_cycles.get(i) is None or
-                  order.late_cycles[i] > tb.load_cycle(order, template.field_block(i, order.lane, header)) - 1]
+                  order.late_cycles[i] > tb.load_cycle(order, template.due_block(i, order.lane, header)) - 1]
         expected = tb.load_cycle(order, min(blocks)) if blocks else None
     elif outcome == rm.NO_COMMIT:
         expected = tb.load_cycle(order, template.terminate_block(order.lane, header))
