@@ -6,13 +6,14 @@ from env import pcs
 from env import regmap as rm
 from env.model import Template
 from env.tb import simple_order, standard_setup, wait_done, wait_start
-from scenarios.link import RX_LOCAL_FAULT, TxWatch, counter_deltas, counters, data_column
+from scenarios.link import REACTION, RX_LOCAL_FAULT, TxWatch, counter_deltas, counters, data_column
 from scenarios.lock import compare, run_model, slip_headers
 
 WINDOW_CYCLES = {True: 781_250, False: 48_828}
 LIMIT = {True: 97, False: 16}
 SPACING = 8  # blocks between invalid headers, so that no lock window sees 16
-REACTION = 40
+# high BER changes in STATUS two cycles after the deciding header's block or the window's last cycle
+STATUS_DELAY = 2
 IDLE = pcs.idle_column()
 MARGIN = 300  # cycles kept clear of a window boundary
 
@@ -53,13 +54,18 @@ async def cut_order(tb, label, inject):
     await wait_start(tb, order)
     await tb.cycles(6)
     deciding = await inject()
+    rose = deciding + STATUS_DELAY
     if await wait_done(tb, order) != rm.OUT_LINK_FAULT:
         tb.error(f"{label}: order on the wire ended {rm.outcome_name(order.outcome)}")
+    elif order.done_cycle > rose + REACTION:
+        tb.error(f"{label}: done of the cut order in cycle {order.done_cycle}, high BER rose in STATUS in cycle "
+                 f"{rose} (limit {REACTION} cycles)")
     await tb.until(lambda: order.frame is not None, 2000, f"{label}: end of the cut frame")
     if order.frame.status != "aborted":
         tb.error(f"{label}: order frame ended {order.frame.status}, expected an error block")
-    elif order.frame.end_cycle > deciding + REACTION:
-        tb.error(f"{label}: order cut in cycle {order.frame.end_cycle}, high BER from the header of cycle {deciding}")
+    elif order.frame.end_cycle - 1 > rose + REACTION:
+        tb.error(f"{label}: error block of the cut order loaded in cycle {order.frame.end_cycle - 1}, high BER rose "
+                 f"in STATUS in cycle {rose} (limit {REACTION} cycles)")
     return deciding
 
 
@@ -135,6 +141,11 @@ async def run(dut, speed_25g):
     if deltas != {"pcs_hi_ber": 1, "pcs_lock_lost": 0}:
         tb.error(f"counters {deltas} after the limit, expected one high BER and no loss of lock")
     results["declared"] = declared
+    await tb.cycles(REACTION)
+    first_sets = watch.fault_sets("remote", since=declared)
+    if not first_sets or first_sets[0] - 1 > declared + STATUS_DELAY + REACTION:
+        tb.error(f"first remote fault set loaded in cycle {first_sets[0] - 1 if first_sets else None}, high BER rose "
+                 f"in STATUS in cycle {declared + STATUS_DELAY} (limit {REACTION} cycles)")
 
     if speed_25g:
         # high BER holds, and goes with lock: without lock it is not declared
@@ -148,7 +159,7 @@ async def run(dut, speed_25g):
     else:
         # the window of the declaration ends without clearing it, the next clean window clears it
         declared_window_end = locked + 2 * window
-        clear = locked + 3 * window + 2
+        clear = locked + 3 * window + STATUS_DELAY
         await tb.until(lambda: tb.cycle > declared_window_end + MARGIN, 2 * window, "end of the declaring window")
         await expect_status(tb, rm.HI_BER, rm.HI_BER | RX_LOCAL_FAULT,
                             "after the end of the window that declared high BER")
@@ -159,7 +170,8 @@ async def run(dut, speed_25g):
         if not sets or sets[-1] < clear - MARGIN:
             tb.error(f"remote fault sets stopped in cycle {sets[-1] if sets else None}, high BER clears in cycle {clear}")
         elif sets[-1] > clear + REACTION:
-            tb.error(f"remote fault sets went on to cycle {sets[-1]}, high BER cleared in cycle {clear}")
+            tb.error(f"remote fault sets went on to cycle {sets[-1]}, high BER fell in STATUS in cycle {clear} "
+                     f"(limit {REACTION} cycles)")
         results["last_remote_set_after_clear"] = sets[-1] - clear if sets else None
     tb.model.link_fault = False
     order = await simple_order(tb, 0, 1)

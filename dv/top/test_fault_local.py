@@ -6,12 +6,11 @@ from env import pcs
 from env import regmap as rm
 from env.model import Template
 from env.tb import simple_order, standard_setup, wait_done, wait_start
-from scenarios.link import RX_LOCAL_FAULT, TxWatch, counter_deltas, counters, fault_column
+from scenarios.link import (REACTION, RX_LOCAL_FAULT, TxWatch, column_status_cycle, counter_deltas, counters,
+                            fault_column)
 
 IDLE = pcs.idle_column()
 FAULTS = rm.LOCAL_FAULT | rm.REMOTE_FAULT | RX_LOCAL_FAULT
-# transmit side: from the deciding column to the first changed block, with the receive look-ahead
-REACTION = 40
 
 
 def fault_in_lane4(kind):
@@ -86,15 +85,19 @@ async def count_windows(tb, watch, label):
     if seen:
         tb.error(f"{label}: STATUS fault bits {seen:#x} before the fourth set inside a window")
     deciding = await block_cycle(tb, marks["inside"])
-    await tb.cycles(REACTION)
+    changed = await column_status_cycle(tb, marks["inside"])
+    await tb.until(lambda: tb.cycle > changed + REACTION + 1, 100, f"{label}: reaction time")
     seen = await status(tb)
     if seen != rm.LOCAL_FAULT | RX_LOCAL_FAULT:
         tb.error(f"{label}: STATUS fault bits {seen:#x} after the fourth set at column 127, expected "
                  f"{rm.LOCAL_FAULT | RX_LOCAL_FAULT:#x}")
-    first_set = watch.fault_sets("remote", since=deciding - REACTION * 4)
+    first_set = watch.fault_sets("remote", since=deciding - 160)
     if first_set and first_set[0] < deciding:
         tb.error(f"{label}: remote fault sets sent from cycle {first_set[0]}, before the deciding column in "
                  f"cycle {deciding}")
+    elif not first_set or first_set[0] - 1 > changed + REACTION:
+        tb.error(f"{label}: first remote fault set loaded in cycle {first_set[0] - 1 if first_set else None}, "
+                 f"the fault rose in STATUS in cycle {changed} (limit {REACTION} cycles)")
     await tb.poll(rm.STATUS, FAULTS, 0, limit=3000)
     return {"declared_to_first_set": first_set[0] - deciding if first_set else None}
 
@@ -115,14 +118,18 @@ async def local_fault(tb, watch, label, rise):
     pattern.add(IDLE, 100)
     marks = await enqueue(tb, pattern)
     declared = await block_cycle(tb, marks["declare"])
+    rose = await column_status_cycle(tb, marks["declare"])
     if await wait_done(tb, order) != rm.OUT_LINK_FAULT:
         tb.error(f"{label}: order on the wire ended {rm.outcome_name(order.outcome)}")
+    elif order.done_cycle > rose + REACTION:
+        tb.error(f"{label}: done of the cut order in cycle {order.done_cycle}, the fault rose in STATUS in cycle "
+                 f"{rose} (limit {REACTION} cycles)")
     await tb.until(lambda: order.frame is not None, 2000, f"{label}: end of the cut frame")
     if order.frame.status != "aborted":
         tb.error(f"{label}: order frame ended {order.frame.status}, expected an error block")
-    elif order.frame.end_cycle > declared + REACTION:
-        tb.error(f"{label}: order frame cut in cycle {order.frame.end_cycle}, fault declared by the block of "
-                 f"cycle {declared}")
+    elif order.frame.end_cycle - 1 > rose + REACTION:
+        tb.error(f"{label}: error block of the cut frame loaded in cycle {order.frame.end_cycle - 1}, the fault "
+                 f"rose in STATUS in cycle {rose} (limit {REACTION} cycles)")
     seen = await status(tb)
     if seen != rm.LOCAL_FAULT | RX_LOCAL_FAULT:
         tb.error(f"{label}: STATUS fault bits {seen:#x} during the fault")
@@ -141,17 +148,20 @@ async def local_fault(tb, watch, label, rise):
     # 128 columns after the last set the fault clears, and the line goes back to idle
     last = await block_cycle(tb, marks["last"])
     clear = await block_cycle(tb, marks["last"] + 64)
-    await tb.cycles(REACTION)
+    fell = await column_status_cycle(tb, marks["last"] + 64)
+    await tb.until(lambda: tb.cycle > fell + REACTION + 1, 100, f"{label}: reaction time")
     tb.model.link_fault = False
-    sent = kinds(watch, max(order.frame.end_cycle + 1, declared + REACTION), last)
+    # every block loaded from REACTION cycles after the rise is a remote fault set
+    sent = kinds(watch, max(order.frame.end_cycle + 1, rose + REACTION + 1), last)
     if set(sent) != {"remote"}:
         tb.error(f"{label}: blocks sent during the fault were {sorted(set(sent))}, expected remote fault sets only")
     remote = watch.fault_sets("remote", since=last)
     if not remote or remote[-1] < clear:
         tb.error(f"{label}: remote fault sets stopped in cycle {remote[-1] if remote else None}, the fault must "
                  f"last to the 128th column without a set (cycle {clear})")
-    elif remote[-1] > clear + REACTION:
-        tb.error(f"{label}: remote fault sets went on to cycle {remote[-1]}, the fault cleared by cycle {clear}")
+    elif remote[-1] > fell + REACTION:
+        tb.error(f"{label}: remote fault sets went on to cycle {remote[-1]}, the fault fell in STATUS in cycle "
+                 f"{fell} (limit {REACTION} cycles)")
     elif rise is not None:
         # Rise and fall both come u+3 after their deciding block, so on an idle line the transmitter
         # follows them alike. The last set goes one block before the change, and at 10G the take slots
@@ -175,7 +185,9 @@ async def local_fault(tb, watch, label, rise):
         tb.error(f"{label}: order after the fault ended {rm.outcome_name(after.outcome)}")
     await tb.quiesce()
     return {"cut_after_declared": order.frame.end_cycle - declared,
-            "last_remote_set_after_clear": remote[-1] - clear if remote else None}
+            "error_block_after_status": order.frame.end_cycle - 1 - rose,
+            "last_remote_set_after_clear": remote[-1] - clear if remote else None,
+            "last_remote_set_after_status": remote[-1] - fell if remote else None}
 
 
 def dut_irq(tb):
@@ -201,8 +213,8 @@ async def remote_then_local(tb, watch, label):
     ends = {"remote": "local", "local": "remote_again", "remote_again": "remote_last"}
     tb.model.link_fault = True
     for name, mark, bits, answer in phases:
-        start = await block_cycle(tb, marks[mark])
-        await tb.cycles(REACTION)
+        changed = await column_status_cycle(tb, marks[mark])
+        await tb.until(lambda: tb.cycle > changed + REACTION + 1, 100, f"{label}: reaction time")
         seen = await status(tb)
         if seen != bits:
             tb.error(f"{label}: STATUS fault bits {seen:#x} in the {name} phase, expected {bits:#x}")
@@ -211,7 +223,7 @@ async def remote_then_local(tb, watch, label):
         if refused.reply != rm.LINK_FAULT:
             tb.error(f"{label}: arm in the {name} phase replied {rm.REPLY_NAMES[refused.reply]}")
         end = await block_cycle(tb, marks[ends[mark]])
-        sent = kinds(watch, start + REACTION, end)
+        sent = kinds(watch, changed + REACTION + 1, end)
         if set(sent) != {answer}:
             tb.error(f"{label}: blocks sent in the {name} phase were {sorted(set(sent))}, expected {answer} only")
     await tb.poll(rm.STATUS, FAULTS, 0, limit=3000)

@@ -6,13 +6,18 @@ from env import regmap as rm
 from env.model import Template
 from env.tb import simple_order, standard_setup, wait_done, wait_start
 from scenarios.control import settings
-from scenarios.link import TxWatch, counter_deltas, counters, send_fault_sets, status_edge
+from scenarios.link import (REACTION, TxWatch, column_status_cycle, counter_deltas, counters, max_frame_cycles,
+                            send_fault_sets, status_edge)
 from scenarios.wire import WireLog
 
 RETRANS_BOUND = 256
-# a retransmission that is due waits at most its bound plus one frame of the longest template
-RESEND_LIMIT = RETRANS_BOUND + 200
 FAULT_SETS = 300
+
+
+def resend_limit(tb):
+    """Cycles from the fall of the fault in STATUS to the load of the retransmission's start block: the
+    reaction, then at most RETRANS_BOUND and one longest frame."""
+    return REACTION + RETRANS_BOUND + max_frame_cycles(tb)
 
 
 def templates():
@@ -21,13 +26,20 @@ def templates():
 
 
 async def remote_fault(tb, label):
-    """The peer sends remote fault ordered sets; returns when the fault is seen and when it has cleared."""
+    """The peer sends remote fault ordered sets.
+
+    Returns the last cycle a read saw the fault and the cycle in which it fell in STATUS, from the 128th
+    column without a set, which is in the 64th block after the last set.
+    """
+    await tb.until(lambda: not tb.rx_columns, 5000, f"{label}: empty receive queue")
+    last_set = len(tb.rx_block_log) + FAULT_SETS - 1
     send_fault_sets(tb, "remote", FAULT_SETS)
     await tb.poll(rm.STATUS, rm.REMOTE_FAULT, rm.REMOTE_FAULT, limit=2000)
     tb.model.link_fault = True
-    last_fault, cleared = await status_edge(tb, rm.REMOTE_FAULT | rm.LOCAL_FAULT, 0, limit=20000)
+    last_fault, _ = await status_edge(tb, rm.REMOTE_FAULT | rm.LOCAL_FAULT, 0, limit=20000)
     tb.model.link_fault = False
-    return last_fault, cleared
+    fell = await column_status_cycle(tb, last_set + 64)
+    return last_fault, fell
 
 
 def copies(wire, session, seq):
@@ -48,17 +60,18 @@ async def case_cut_committed(tb, wire, label):
     await tb.until(lambda: order.frame is not None, 3000, f"{label}: end of the cut frame")
     if order.frame.status != "aborted":
         tb.error(f"{label}: frame cut by the fault ended {order.frame.status}, expected an error block")
-    last_fault, cleared = await fault
-    await tb.until(lambda: copies(wire, session, order.seq) or tb.cycle > cleared + RESEND_LIMIT + 2000,
-                   RESEND_LIMIT + 3000, f"{label}: retransmission")
+    last_fault, fell = await fault
+    await tb.until(lambda: copies(wire, session, order.seq) or tb.cycle > fell + resend_limit(tb) + 2000,
+                   resend_limit(tb) + 3000, f"{label}: retransmission")
     sent = copies(wire, session, order.seq)
     if not sent:
-        tb.error(f"{label}: the cut order was not retransmitted within {RESEND_LIMIT + 2000} cycles of the link "
+        tb.error(f"{label}: the cut order was not retransmitted within {resend_limit(tb) + 2000} cycles of the link "
                  f"coming back (session RTO is 2 s)")
         return None
-    delay = sent[0].start - cleared
-    if delay > RESEND_LIMIT:
-        tb.error(f"{label}: the cut order went out {delay} cycles after the link came back (limit {RESEND_LIMIT})")
+    delay = sent[0].start - 1 - fell
+    if delay > resend_limit(tb):
+        tb.error(f"{label}: the cut order's start block loaded {delay} cycles after the fault fell in STATUS "
+                 f"(limit {resend_limit(tb)})")
     if sent[0].start < last_fault:
         tb.error(f"{label}: the cut order went out in cycle {sent[0].start}, during the fault")
     return delay
@@ -81,18 +94,20 @@ async def case_cut_uncommitted(tb, wire, label):
     fault = cocotb.start_soon(remote_fault(tb, label))
     if await wait_done(tb, order) != rm.OUT_LINK_FAULT:
         tb.error(f"{label}: uncommitted order cut by the fault ended {rm.outcome_name(order.outcome)}")
-    last_fault, cleared = await fault
-    await tb.until(lambda: len(copies(wire, session, earlier.seq)) > 1 or tb.cycle > cleared + RESEND_LIMIT + 2000,
-                   RESEND_LIMIT + 3000, f"{label}: retransmission of the earlier message")
+    last_fault, fell = await fault
+    await tb.until(lambda: len(copies(wire, session, earlier.seq)) > 1
+                   or tb.cycle > fell + resend_limit(tb) + 2000,
+                   resend_limit(tb) + 3000, f"{label}: retransmission of the earlier message")
     sent = copies(wire, session, earlier.seq)
     delay = None
     if len(sent) < 2:
-        tb.error(f"{label}: the unacknowledged message was not sent again within {RESEND_LIMIT + 2000} cycles of "
+        tb.error(f"{label}: the unacknowledged message was not sent again within {resend_limit(tb) + 2000} cycles of "
                  f"the link coming back")
     else:
-        delay = sent[1].start - cleared
-        if delay > RESEND_LIMIT:
-            tb.error(f"{label}: the unacknowledged message went again {delay} cycles after the link came back")
+        delay = sent[1].start - 1 - fell
+        if delay > resend_limit(tb):
+            tb.error(f"{label}: the unacknowledged message's start block loaded {delay} cycles after the fault fell "
+                     f"in STATUS (limit {resend_limit(tb)})")
     tb.peer.ack_policy = "every"
     tb.peer.send_ack(0)
     await tb.quiesce()
@@ -115,9 +130,9 @@ async def case_waiting(tb, wire, label):
     for order, name in ((ahead, "order on the wire"), (waiting, "waiting order")):
         if await wait_done(tb, order) != rm.COMMITTED:
             tb.error(f"{label}: {name} ended {rm.outcome_name(order.outcome)}")
-    last_fault, cleared = await fault
+    last_fault, fell = await fault
     await tb.until(lambda: copies(wire, second, waiting.seq) and copies(wire, first, ahead.seq)
-                   or tb.cycle > cleared + RESEND_LIMIT + 2000, RESEND_LIMIT + 3000, f"{label}: both orders")
+                   or tb.cycle > fell + resend_limit(tb) + 2000, resend_limit(tb) + 3000, f"{label}: both orders")
     await tb.cycles(200)
     mine = copies(wire, second, waiting.seq)
     cut = [f for f in wire.of(first, since=ahead.start_take) if not f.good]
@@ -129,15 +144,16 @@ async def case_waiting(tb, wire, label):
         tb.error(f"{label}: the cut order reached the peer {len(copies(wire, first, ahead.seq))} times")
     result = {}
     if mine:
-        result["waiting_start"] = mine[0].start - cleared
+        result["waiting_start"] = mine[0].start - fell
         after = [f for f in wire.frames if f.start >= last_fault and f.good]
         if after and after[0] is not mine[0]:
             tb.error(f"{label}: the first frame after the fault was {after[0]}, not the waiting order")
         if mine[0].start < last_fault:
             tb.error(f"{label}: the waiting order went out in cycle {mine[0].start}, with the fault still seen in "
                      f"cycle {last_fault}")
-        elif mine[0].start - cleared > 20:
-            tb.error(f"{label}: the waiting order started {mine[0].start - cleared} cycles after the link came back")
+        elif mine[0].start - 1 - fell > REACTION:
+            tb.error(f"{label}: the waiting order's start block loaded {mine[0].start - 1 - fell} cycles after "
+                     f"the fault fell in STATUS (limit {REACTION})")
     await tb.quiesce()
     return result
 
@@ -147,6 +163,7 @@ async def run(dut, speed_25g):
     tb = await standard_setup(dut, name, speed_25g=speed_25g, sessions=(0, 1), seed=51 if speed_25g else 52,
                               rx_offset=0, tick_period=256, templates=templates(), watchdog=120_000)
     await settings(tb, retrans_bound=RETRANS_BOUND)
+    tb.rx_block_log = []
     wire = WireLog(tb)
     TxWatch(tb)
     before = await counters(tb, ["rto_expiry", "retransmit_frame"])

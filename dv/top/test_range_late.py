@@ -3,12 +3,37 @@
 import cocotb
 
 from env import regmap as rm
+from env.model import Template
 from env.tb import check_error_block, nth_take, wait_done, wait_reply, wait_start
-from scenarios.ranges import LAYOUTS, layout_config, layout_name, message_templates, range_setup
+from scenarios.ranges import LAYOUTS, body, layout_config, layout_name, message_templates, range_setup
 
-# (template, field): fields that start at byte 0 or end as late as the compensation field allows
+# (template, field): fields that start at byte 0 or end on the byte before a compensation field at the end
 DEADLINE_CASES = ((0, 0), (1, 0), (1, 3), (2, 0), (4, 0), (5, 0), (5, 3), (6, 0))
 LATE_LIMIT = 2
+
+
+def anywhere_templates():
+    """Late fields ending on the last message byte, and fields after the compensation field.
+
+    A 4-byte field on the last byte starts in lane 4 with a VLAN tag or timestamps alone and in
+    lane 0 otherwise, so both lanes are hit for 32 and 512 bytes.
+    """
+    return {
+        0: Template(body(32, 20), [(28, 4)], 0, 0x0000),
+        1: Template(body(32, 21), [(24, 8)], 2, 0xFFFF),
+        2: Template(body(512, 22), [(508, 4)], 0, 0x1357),
+        3: Template(body(512, 23), [(0, 1), (100, 8), (300, 3), (504, 8)], 200, 0x8000),
+        # the first field right after the compensation field, in its block
+        4: Template(body(32, 24), [(12, 2), (28, 4)], 10, 0x2468),
+        # the compensation field first, a field some blocks later and one on the last two bytes
+        5: Template(body(512, 25), [(20, 8), (510, 2)], 0, 0x0101),
+        # the compensation field across a block boundary in lane 0 without a tag or timestamps
+        6: Template(body(32, 26), [(0, 4), (28, 4)], 9, 0x7777),
+    }
+
+
+ANYWHERE_CASES = ((0, 0), (1, 0), (2, 0), (3, 0), (3, 1), (3, 2), (3, 3), (4, 0), (4, 1), (5, 0), (5, 1),
+                  (6, 0), (6, 1))
 
 
 async def deadline_order(tb, session, template_index, field, delay):
@@ -24,7 +49,7 @@ async def deadline_order(tb, session, template_index, field, delay):
     if await wait_reply(tb, order) != rm.ACCEPT:
         return order, None
     start = await wait_start(tb, order)
-    take = nth_take(tb, start, template.field_block(field, order.lane, header))
+    take = nth_take(tb, start, template.due_block(field, order.lane, header))
     word = take - LATE_LIMIT + delay
     if word <= tb.cycle or word < t + 2 + len(others):
         tb.error(f"template {template_index} field {field}: deadline in cycle {word - delay} cannot be met "
@@ -36,15 +61,22 @@ async def deadline_order(tb, session, template_index, field, delay):
     return order, word
 
 
-async def run_deadlines(dut, speed_25g, phase):
-    tb = await range_setup(dut, f"range_late_deadlines_{'25g' if speed_25g else '10g'}", speed_25g=speed_25g,
-                           sessions=range(4), templates=message_templates(), tx_phase=phase,
+async def run_deadlines(dut, speed_25g, phase, name="deadlines", templates=None, cases=DEADLINE_CASES):
+    tb = await range_setup(dut, f"range_late_{name}_{'25g' if speed_25g else '10g'}", speed_25g=speed_25g,
+                           sessions=range(4), templates=templates or message_templates(), tx_phase=phase,
                            rx_phase=(phase + 1) % 5, session_config=lambda s: dict(layout_config(s), quota=64),
                            seed=45 + phase, watchdog=150_000, allow_aborted=True)
     tb.peer.round_trip = 300
-    results = {"on_time": 0, "missed": 0}
+    results = {"on_time": 0, "missed": 0, "due_at_compensation": 0, "lanes": {}}
     for session, (vlan, timestamps) in enumerate(LAYOUTS):
-        for template_index, field in DEADLINE_CASES:
+        header = tb.model.sessions[session].header_length
+        for template_index, field in cases:
+            template = tb.model.templates[template_index]
+            lane = template.start_lane(header)
+            key = f"{template.length} bytes, lane {lane}"
+            results["lanes"][key] = results["lanes"].get(key, 0) + 1
+            if template.due_block(field, lane, header) < template.field_block(field, lane, header):
+                results["due_at_compensation"] += 1
             label = f"{layout_name(vlan, timestamps)} template {template_index} field {field}"
             order, _ = await deadline_order(tb, session, template_index, field, 0)
             if order.outcome != rm.COMMITTED:
@@ -59,6 +91,10 @@ async def run_deadlines(dut, speed_25g, phase):
             # the error-block check needs the take cycles of every field block, also past the frame
             await tb.cycles(300)
             check_error_block(tb, order)
+    if name == "anywhere":
+        for wanted in ("32 bytes, lane 0", "32 bytes, lane 4", "512 bytes, lane 0", "512 bytes, lane 4"):
+            if wanted not in results["lanes"]:
+                tb.error(f"no case with a message of {wanted}")
     await tb.quiesce()
     await tb.cycles(1500)
     tb.check_streams()
@@ -79,3 +115,13 @@ async def test_range_late_deadlines_25g(dut):
 @cocotb.test()
 async def test_range_late_deadlines_10g(dut):
     await run_deadlines(dut, False, 2)
+
+
+@cocotb.test()
+async def test_range_late_anywhere_25g(dut):
+    await run_deadlines(dut, True, 0, "anywhere", anywhere_templates(), ANYWHERE_CASES)
+
+
+@cocotb.test()
+async def test_range_late_anywhere_10g(dut):
+    await run_deadlines(dut, False, 4, "anywhere", anywhere_templates(), ANYWHERE_CASES)

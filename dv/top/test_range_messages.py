@@ -9,7 +9,9 @@ from scenarios.ranges import (LAYOUTS, body, expect_refusal, layout_config, layo
                               order_values, range_setup)
 
 REFUSED = (
-    ("late field ending on the last byte", Template(body(32, 8), [(24, 8)], 30, 0)),
+    ("compensation field inside a late field", Template(body(32, 8), [(24, 8)], 30, 0)),
+    ("compensation field on the first byte of a late field", Template(body(32, 14), [(0, 4), (20, 8)], 19, 0)),
+    ("compensation field on the last byte of a late field", Template(body(512, 15), [(100, 3)], 102, 0)),
     ("message of 31 bytes", Template(body(31, 9), [(0, 4)], 29, 0)),
     ("message of 513 bytes", Template(body(513, 10), [(0, 4)], 511, 0)),
     ("compensation field past the end", Template(body(512, 11), [(0, 4)], 511, 0)),

@@ -4,6 +4,8 @@ from env import pcs
 from env import regmap as rm
 
 FAULT_DATA = {"local": (0, 0, 1), "remote": (0, 0, 2)}
+# cycles from a fault's change in STATUS to the transmitter's reaction
+REACTION = 16
 
 
 def fault_column(kind):
@@ -137,3 +139,18 @@ async def status_edge(tb, mask, value, limit=20000):
             return before, asked
         before = asked
     raise AssertionError(f"STATUS & {mask:#x} never became {value:#x} in {limit} cycles")
+
+
+async def column_status_cycle(tb, index, limit=20000):
+    """Cycle in which a fault decided by a column of receive block index changes in STATUS.
+
+    That is u + 3, with u the cycle of the next valid block. It needs tb.rx_block_log.
+    """
+    await tb.until(lambda: len(tb.rx_block_log) > index + 1, limit, f"receive block {index + 1}")
+    return tb.rx_block_log[index + 1][0] + 3
+
+
+def max_frame_cycles(tb):
+    """Cycles of one longest frame (1,522 bytes with preamble and minimum gap) at the line rate."""
+    blocks = -(-(1522 + 8 + 12) // 8)
+    return blocks if tb.speed_25g else -(-blocks * 5 // 2)

@@ -20,8 +20,8 @@ def body(length, seed):
 
 
 def message_templates():
-    # The compensation field must follow the last late field inside the message, so the latest
-    # a late field can end is the byte before the field's two bytes at the message end.
+    # Templates 0 to 7 end their last field on the byte before a compensation field at the message
+    # end, and 8 and 9 end it on the last byte with the compensation field ahead of the fields.
     return {
         0: Template(body(32, 0), [(0, 8)], 30, 0x0000),
         1: Template(body(32, 1), [(0, 8), (8, 8), (16, 8), (24, 6)], 30, 0x4321),
@@ -31,6 +31,8 @@ def message_templates():
         5: Template(body(512, 5), [(0, 1), (100, 8), (301, 3), (502, 8)], 510, 0x8000),
         6: Template(body(512, 6), [(502, 8)], 510, 0x0000),
         7: Template(body(512, 7), [(0, 8), (8, 8), (16, 8), (24, 8)], 101, 0x2468),
+        8: Template(body(32, 12), [(0, 4), (24, 8)], 5, 0x1111),
+        9: Template(body(512, 13), [(0, 8), (60, 8), (256, 8), (504, 8)], 30, 0xFFFF),
     }
 
 
