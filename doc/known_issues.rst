@@ -29,6 +29,12 @@ Failing tests and surviving faults
        pass but made test_rx_window_update see a pure ACK before the word
        that made the update due, which was not explained in time, so that
        change was taken back.
+   * - ``test_range_late_anywhere_25g``, ``test_range_late_anywhere_10g``,
+       ``test_range_messages_25g``, ``test_range_messages_10g``
+     - These load templates whose compensation field lies ahead of a late
+       field, some with a field ending on the last message byte. They pass
+       with the frame builder that takes such templates, and fail where the
+       template commit still refuses them.
 
 Targets and checks not met or not run
 -------------------------------------

@@ -29,11 +29,14 @@ times a cycle.
        moves the block boundary by one bit. It can start at any bit offset and
        inject bad sync headers, bit errors and bursts of either.
    * - Far-end PCS and MAC
-     - Descrambles and decodes every transmitted block, checks the block-type
-       sequence (a start only after idle, ordered-set, terminate or error
-       blocks, only data blocks inside a frame, and a frame closed by a
-       terminate or error block), checks preamble and FCS, and drops frames
-       with an error block or a code error.
+     - Descrambles and decodes every transmitted block and checks the
+       block-type sequence (a start only after idle, ordered-set or terminate
+       blocks, never right after an error block, only data blocks inside a
+       frame, and a frame closed by a terminate or error block). The blocks
+       then pass the Clause 49 receive state machine, as a real receiver
+       would apply it, so a block it replaces with error characters reaches
+       the MAC as such. The MAC checks preamble and FCS and drops frames with
+       an error block or a code error.
    * - Peer
      - Checks every header field of the engine's frames, both checksums and
        the IPv4 identification sequence, reassembles each session's byte
@@ -190,6 +193,19 @@ Tests
        recovery and an order. ``IRQ_STATUS`` bit 1 and ``pcs_lock_lost``.
      - local and remote fault, slip search after loss of lock
      - DR-06
+   * - ``test_link_after_abort_25g``, ``test_link_after_abort_10g``
+     - A first order ends in an error block by a strategy abort at its start
+       block or 9 cycles into the frame, by a late miss or by a missing
+       commit, and a follower is armed 0, 1 and 2 cycles after that outcome
+       settles. The follower (64 bytes, start lane 4 or 0) must commit, start
+       at the first block that the gap rule (error block as a terminate in
+       lane 7) and the start latency allow, and reach the far end through
+       the Clause 49 receive state machine within 1,000 cycles, with no RTO
+       expiry and no retransmission. Twice a host frame waits behind a
+       512-byte order that is aborted, and must reach the far end.
+     - start right after an error block, 24 followers and 2 host frames per
+       bench, 10G phases 0 and 3
+     -
    * - ``test_random_5000``, ``test_random_10g``
      - 5,000 accepted arms at 25G and 1,000 at 10G over 32 sessions and six
        templates, exactly 30 % of them given an abort at a random cycle, 3 %
@@ -366,11 +382,13 @@ Tests
        window update, 10G phase 4
      -
    * - ``test_range_messages_25g``, ``test_range_messages_10g``
-     - Eight templates of 32 and 512 bytes in all four layouts, each with
+     - Ten templates of 32 and 512 bytes in all four layouts, each with
        late values all ones, all zeros and random: a field at byte 0, a last
        field that ends on the byte before a compensation field ending on the
-       last byte, one and four fields, and none. Descriptors outside the
-       ranges (a late field ending on the last byte, 31 and 513 bytes, a
+       last byte, a last field that ends on the last byte with the
+       compensation field ahead, one and four fields, and none. Descriptors
+       outside the ranges (a compensation field inside, on the first byte
+       of or on the last byte of a late field, 31 and 513 bytes, a
        compensation field past the end) are refused at commit, leave the
        slot out of ``TMPL_VALID`` and an arm on it is refused ``TEMPLATE``.
      - message 32 and 512 bytes, late field at byte 0 and ending as late as
@@ -387,6 +405,20 @@ Tests
      - late field at both ends of the payload at its deadline, both speeds,
        10G phase 2
      -
+   * - ``test_range_late_anywhere_25g``, ``test_range_late_anywhere_10g``
+     - The same deadline check, in all four layouts, for seven templates
+       whose compensation field lies ahead of some late field: fields of 4
+       and 8 bytes that end on the last byte of 32- and 512-byte messages
+       (start lane 0 and 4 for both lengths), a field right after the
+       compensation field in its block, one some blocks later, four fields
+       around a compensation field in the middle, and a compensation field
+       across a block boundary. A word at the deadline of the compensation
+       block commits, one cycle later gives ``LATE_MISS`` with the error
+       block at the compensation block. 13 fields per layout, 36 of the 52
+       cases due at the compensation block.
+     - late field ending on the last byte, field after the compensation
+       field, both speeds, 10G phase 4
+     -
    * - ``test_range_ack_bound_25g``, ``test_range_ack_bound_10g``
      - The throughput run (32 sessions, 128-byte orders in every cycle, the
        peer acknowledging at 10 µs) with ``ACK_BOUND`` 256 and
@@ -399,14 +431,6 @@ Tests
      - ACK bound under full order load, both speeds, 10G phase 2
      - DR-03
 
-In every ``test_range_*`` run no order is aborted, so a frame that ends
-without a good terminate and FCS is an error, and the peer checks the IPv4 and
-TCP checksums of every frame. The runs with lost segments apply tshark only to
-their loss-free first part.
-
-Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
-top-level test yet. Window probes and random initial state are not exercised
-either.
    * - ``test_rxpcs_sequence_25g``, ``test_rxpcs_sequence_10g``
      - Between good segments the peer's PCS sends a data block between
        frames, a start inside a frame, a terminate followed by a data, a
@@ -445,7 +469,10 @@ either.
        arms, four local fault sets then replace the remote fault, and four
        remote fault sets replace the local one again. A loss of lock ends a
        received local fault, and sets every 82 columns after the relock do
-       not raise it again.
+       not raise it again. The cut order's done and error block, the first
+       remote fault set and the last one must come within 16 cycles of the
+       fault's change in ``STATUS``, which is taken from the deciding column
+       (u + 3).
      - window edge at columns 127 and 128, sets in lane 0 and lane 4,
        each fault replacing the other, time of the clear, loss of lock
      - DR-06
@@ -461,7 +488,10 @@ either.
        data block is not counted in ``pcs_illegal_sequence``, a malformed
        block is counted in ``pcs_errored_block``, a good segment is lost
        and ``RX_LOCAL_FAULT`` stays low. At 25G high BER is held for 5,000
-       cycles and ends with a loss of lock.
+       cycles and ends with a loss of lock. The cut order's done and error
+       block and the first and last remote fault sets come within 16 cycles
+       of the change in ``STATUS``. ``fault_hi_ber_25g_clear`` runs the 25G
+       case with the 10G checks, the clear at full length.
      - limit minus one and limit at both speeds, clear at 10G
      -
    * - ``test_rx_dup_ack_25g``, ``test_rx_dup_ack_10g``
@@ -512,13 +542,15 @@ either.
      -
    * - ``test_fault_retransmit_25g``, ``test_fault_retransmit_10g``
      - With a 2 s RTO and ``RETRANS_BOUND`` 256, remote fault sets from the
-       peer cut a committed order, which must go out again within 456
-       cycles of ``STATUS`` showing the fault clear. They cut an undecided
-       order while an earlier message is unacknowledged: the order ends
-       ``LINK_FAULT`` and the earlier message must go again as quickly.
+       peer cut a committed order, whose start block must be loaded again
+       within 16 cycles, ``RETRANS_BOUND`` and one longest frame at the line
+       rate (465 cycles at 25G, 755 at 10G) of the fault's fall in
+       ``STATUS``, taken from the 128th column without a set. They cut an
+       undecided order while an earlier message is unacknowledged: the order
+       ends ``LINK_FAULT`` and the earlier message must go again as quickly.
        They cut an order of session 1 while a committed order of session 0
        waits behind it: the waiting order must be the first frame after the
-       fault, within 20 cycles of the clear, and reach the peer once.
+       fault, loaded within 16 cycles of the fall, and reach the peer once.
        ``rto_expiry`` counts nothing.
      - committed and undecided cuts, waiting committed order
      - DR-06
@@ -527,14 +559,65 @@ Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
 top-level test yet. The outcome ``SESSION`` (drain and freeze), window probes
 and random initial state are not exercised either.
 
-The 25G BER window (781,250 cycles) is not run to its end at the top level.
-The simulator ran about 1,400 cycles a second there, and the clear needs the
-window of the declaration and one clean window after it, more than 1.5 million
-cycles or about 19 minutes.
-``test_fault_hi_ber_25g`` checks the limit and what high BER does, and ends
-it with a loss of lock. The clear of high BER is checked at 10G only.
-top-level test yet. The outcomes ``LINK_FAULT`` and ``SESSION`` (drain and
-freeze), window probes and the high-BER monitor are not exercised either.
+Apart from the late-field runs, which end orders by late misses, no
+``test_range_*`` run aborts an order, so a frame that ends without a good
+terminate and FCS is an error there. The peer checks the IPv4 and TCP
+checksums of every frame. The runs with lost segments apply tshark only to
+their loss-free first part.
+
+HIBER_PARAGRAPH
+Range ends
+----------
+
+Each end of each range of the requirements has a top-level test at both
+speeds, except where the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Range
+     - Low end
+     - High end
+   * - Speed
+     - 10G: every test with a 10G bench
+     - 25G: every test with a 25G bench
+   * - Sessions
+     - 1: ``test_range_one_session_*``
+     - 32: ``test_range_32_sessions_*``, ``test_throughput``
+   * - MSS
+     - 64: ``test_range_mss_*``
+     - 1460: ``test_range_mss_*``, accept side only, because no message is
+       longer than 512 bytes
+   * - Window scale
+     - 0: ``test_range_window_*``
+     - 14: ``test_range_window_*``, ``test_range_rx_scale14_drained``
+   * - RTO
+     - 20 µs on the 1 µs tick: ``test_range_rto_20us_*``
+     - 2 s: ``test_range_rto_max`` (25G only) takes 2,000,000 µs as
+       ``RTO_MAX`` and as a base RTO and sees no expiry in 700 µs. No
+       top-level test waits for a 2 s expiry (see below).
+   * - 802.1Q tag
+     - off: ``test_range_layouts_*`` and most others
+     - on: ``test_range_layouts_*``, ``test_range_messages_*``,
+       ``test_range_late_*``
+   * - Timestamps
+     - off: ``test_range_layouts_*`` and most others
+     - on: ``test_range_layouts_*``, ``test_range_messages_*``,
+       ``test_range_late_*``
+   * - Message length
+     - 32 bytes: ``test_range_messages_*``, ``test_range_late_*``
+     - 512 bytes: ``test_range_messages_*``, ``test_range_late_*``
+   * - Late field position
+     - first payload byte: ``test_range_messages_*``,
+       ``test_range_late_deadlines_*``
+     - last payload byte: ``test_range_messages_*``,
+       ``test_range_late_anywhere_*``
+
+A 2 s RTO expiry takes 64 million cycles even at the shortest
+``TICK_PERIOD`` (256, 32 cycles per µs), about nine hours of the top-level
+simulator at about 2,000 cycles a second, so it is left to the transmit
+control unit test (see the known issues).
 
 Readings of the specification
 -----------------------------
@@ -581,13 +664,17 @@ the reading given here.
    * - Whether aborted frames take an IPv4 identification value.
      - Gaps in the identification sequence are counted, not failed.
    * - Error blocks outside a frame.
-     - Allowed by Clause 49, so not flagged.
-   * - A late field ending on the last byte of the message. The compensation
-       field must follow the last late field inside the message, so no valid
-       template has one.
-     - Such a descriptor is refused at commit. The range tests end a late
-       field on the byte before a compensation field that ends on the last
-       byte.
+     - Allowed by the Clause 49 transmit state diagram, so not flagged. The
+       far-end receive state machine replaces a terminate block that an
+       error block follows, so a frame lost that way is caught as an aborted
+       frame.
+   * - A start block right after an error block.
+     - Flagged in every test. The Clause 49 transmit state diagram turns such
+       a start into an error block and the receive state machine replaces
+       it, so it could never carry a frame.
+   * - The block a late field is due for when the compensation field comes
+       first and crosses a block boundary.
+     - The first block holding a compensation byte.
    * - An MSS of 1460 against templates of at most 512 bytes.
      - No message can pass an MSS of 1460, so that end is tested on the
        accept side only.

@@ -1,5 +1,7 @@
 """High BER at the top level: the threshold in a window, a cut order, refused arms and the clear after a clean window."""
 
+import os
+
 import cocotb
 
 from env import pcs
@@ -16,6 +18,9 @@ SPACING = 8  # blocks between invalid headers, so that no lock window sees 16
 STATUS_DELAY = 2
 IDLE = pcs.idle_column()
 MARGIN = 300  # cycles kept clear of a window boundary
+# The clear at 25G needs two windows of 781,250 cycles, about 12 minutes on the simulator, so that
+# run is registered on request only.
+LONG_RUNS = os.environ.get("GFT_LONG_RUNS") == "1"
 
 
 async def invalid_headers(tb, count):
@@ -102,8 +107,9 @@ async def blocks_during_hi_ber(tb):
     return deltas
 
 
-async def run(dut, speed_25g):
-    name = f"fault_hi_ber_{'25g' if speed_25g else '10g'}"
+async def run(dut, speed_25g, full_clear=False):
+    name = f"fault_hi_ber_{'25g' if speed_25g else '10g'}{'_clear' if speed_25g and full_clear else ''}"
+    full_clear = full_clear or not speed_25g
     window = WINDOW_CYCLES[speed_25g]
     limit = LIMIT[speed_25g]
     templates = {0: Template(bytes((k * 19) & 0xFF for k in range(512)), [(40, 4)], 500, 0x6161),
@@ -147,7 +153,7 @@ async def run(dut, speed_25g):
         tb.error(f"first remote fault set loaded in cycle {first_sets[0] - 1 if first_sets else None}, high BER rose "
                  f"in STATUS in cycle {declared + STATUS_DELAY} (limit {REACTION} cycles)")
 
-    if speed_25g:
+    if not full_clear:
         # high BER holds, and goes with lock: without lock it is not declared
         await tb.cycles(5000)
         await expect_status(tb, rm.HI_BER, rm.HI_BER, "5,000 cycles later")
@@ -158,8 +164,9 @@ async def run(dut, speed_25g):
         await expect_status(tb, rm.BLOCK_LOCK, rm.BLOCK_LOCK | rm.HI_BER | rm.LOCAL_FAULT, "after lock came back")
     else:
         # the window of the declaration ends without clearing it, the next clean window clears it
-        declared_window_end = locked + 2 * window
-        clear = locked + 3 * window + STATUS_DELAY
+        declaring = 1 if speed_25g else 2
+        declared_window_end = locked + declaring * window
+        clear = locked + (declaring + 1) * window + STATUS_DELAY
         await tb.until(lambda: tb.cycle > declared_window_end + MARGIN, 2 * window, "end of the declaring window")
         await expect_status(tb, rm.HI_BER, rm.HI_BER | RX_LOCAL_FAULT,
                             "after the end of the window that declared high BER")
@@ -191,3 +198,13 @@ async def test_fault_hi_ber_10g(dut):
 @cocotb.test()
 async def test_fault_hi_ber_25g(dut):
     await run(dut, True)
+
+
+async def fault_hi_ber_25g_clear(dut):
+    """The 25G run with the clear at full length: the declaring window ends, and a clean one clears it."""
+    await run(dut, True, full_clear=True)
+
+
+# Registered only for a long run, so that a plain run never starts it by name.
+if LONG_RUNS:
+    test_fault_hi_ber_25g_clear = cocotb.test(fault_hi_ber_25g_clear)
