@@ -32,7 +32,8 @@ times a cycle.
      - Descrambles and decodes every transmitted block and checks the
        block-type sequence (a start only after idle, ordered-set or terminate
        blocks, never right after an error block, only data blocks inside a
-       frame, and a frame closed by a terminate or error block). The blocks
+       frame, a frame closed by a terminate or error block, and no error
+       block between frames). The blocks
        then pass the Clause 49 receive state machine, as a real receiver
        would apply it, so a block it replaces with error characters reaches
        the MAC as such. The MAC checks preamble and FCS and drops frames with
@@ -663,15 +664,6 @@ the reading given here.
        there is an error.
    * - Whether aborted frames take an IPv4 identification value.
      - Gaps in the identification sequence are counted, not failed.
-   * - Error blocks outside a frame.
-     - Allowed by the Clause 49 transmit state diagram, so not flagged. The
-       far-end receive state machine replaces a terminate block that an
-       error block follows, so a frame lost that way is caught as an aborted
-       frame.
-   * - A start block right after an error block.
-     - Flagged in every test. The Clause 49 transmit state diagram turns such
-       a start into an error block and the receive state machine replaces
-       it, so it could never carry a frame.
    * - The block a late field is due for when the compensation field comes
        first and crosses a block boundary.
      - The first block holding a compensation byte.

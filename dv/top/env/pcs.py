@@ -213,10 +213,9 @@ class SequenceChecker:
 
     Every start must follow a control or terminate block, a frame holds only
     data blocks until its terminate or error block, and nothing else may appear
-    inside or outside a frame. The transmit diagram turns a start right after
-    an error block into another error block, so that start is flagged too. An
-    error block between frames is legal here. The far-end receiver catches the
-    one that costs a frame, right after a terminate block.
+    inside or outside a frame. A start right after an error block and an error
+    block between frames are flagged too, because a receiver drops the frame of
+    that start, and the frame before an error block that follows a terminate.
     """
 
     def __init__(self):
@@ -245,6 +244,8 @@ class SequenceChecker:
                 self.errors.append((when, f"start block (type {column.btype:#04x}) right after an error block"))
         elif kind in ("D", "T"):
             self.errors.append((when, f"{kind} block outside a frame"))
+        elif kind == "E":
+            self.errors.append((when, "error block outside a frame"))
 
 
 class ReceiveStateMachine:

@@ -77,9 +77,13 @@ def sequence_rules():
     for column in (idle, start, data, error, idle, start):
         checker.push(column)
     assert not checker.errors, checker.errors
+    terminate = pcs.decode(*pcs.encode([0x11, pcs.XG_TERM] + [pcs.XG_IDLE] * 6, 0xFE))
+    checker = pcs.SequenceChecker()
+    for column in (idle, start, data, terminate, error):
+        checker.push(column)
+    assert checker.errors, "an error block right after a terminate block must be flagged"
 
     # the examples of the receive state machine in the specification
-    terminate = pcs.decode(*pcs.encode([0x11, pcs.XG_TERM] + [pcs.XG_IDLE] * 6, 0xFE))
     kinds = {"I": idle, "S": start, "D": data, "T": terminate, "E": error}
     for sent, passed in (("IDDTI", "IEDTI"), ("SDSDTI", "SDEDTI"), ("SDTDI", "SDEDE"), ("SDESDTI", "SDEEDTI")):
         receiver = pcs.ReceiveStateMachine()

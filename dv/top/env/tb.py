@@ -393,7 +393,11 @@ class Testbench:
             self.error(f"illegal block sequence: {self.tx_checker.errors[-1][1]}")
         # The far-end MAC sees the blocks as a Clause 49 receiver passes them on, so a
         # frame that such a receiver drops never reaches the peer.
+        lost_terminates = self.tx_receiver.replaced["T"]
         received = self.tx_receiver.push(column, (index, cycle))
+        if self.tx_receiver.replaced["T"] > lost_terminates:
+            self.error(f"terminate block {index - 1} followed by a {column.kind} block, so the far-end receiver "
+                       f"replaces it and the frame is lost")
         frames = []
         for block, (block_index, block_cycle) in received:
             if block.kind == "S":
