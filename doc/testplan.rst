@@ -566,7 +566,18 @@ terminate and FCS is an error there. The peer checks the IPv4 and TCP
 checksums of every frame. The runs with lost segments apply tshark only to
 their loss-free first part.
 
-HIBER_PARAGRAPH
+The 25G BER window is 781,250 cycles, and the clear of high BER needs the
+window of the declaration and one clean window after it, about 1.56 million
+cycles. ``test_fault_hi_ber_25g`` therefore checks the limit and what high BER
+does and ends it with a loss of lock. The clear at full length is the test
+``fault_hi_ber_25g_clear`` of the same module, which runs only when the
+environment sets GFT_LONG_RUNS=1, so ``make test`` does not run it. It has
+passed once: 1,564,384 cycles in 18 minutes of the simulator on a loaded
+machine (about 1,460 cycles a second). High BER still read set 300 cycles
+after the declaring window ended and read clear 16 cycles after the clear that
+the specification gives, and the last remote fault set was taken in the cycle
+of that clear.
+
 Range ends
 ----------
 
