@@ -356,7 +356,7 @@ Tests
        and ``US_COUNT`` keeps to the clock within 2 µs.
      - RTO 20 µs on the 1 µs tick, backoff, return to the base
      -
-   * - ``test_range_rto_max``
+   * - ``test_range_rto_max``, ``test_range_rto_max_10g``
      - At ``TICK_PERIOD`` 256, ``RTO_MAX`` reads 2,000,000 and ``STG_RTO``
        takes 2,000,000. With ``RTO_MAX`` at 2,000,000, five losses are sent
        again after 20, 40, 80, 160 and 320 µs. With ``RTO_MAX`` 100 the
@@ -364,7 +364,8 @@ Tests
        at 20 µs. A session with a base RTO of 2,000,000 µs has no expiry in
        700 µs and recovers by three duplicate ACKs. The full 2 s count is
        not run at the top level.
-     - ``RTO_MAX`` 2,000,000 and 100, base RTO 2,000,000
+     - ``RTO_MAX`` 2,000,000 and 100, base RTO 2,000,000, both speeds, 10G
+       phase 1
      -
    * - ``test_range_rto_base_above_max``
      - A base RTO of 2,000,000 µs under ``RTO_MAX`` 100 expires after
@@ -606,9 +607,9 @@ speeds, except where the table says otherwise.
      - 14: ``test_range_window_*``, ``test_range_rx_scale14_drained``
    * - RTO
      - 20 µs on the 1 µs tick: ``test_range_rto_20us_*``
-     - 2 s: ``test_range_rto_max`` (25G only) takes 2,000,000 µs as
-       ``RTO_MAX`` and as a base RTO and sees no expiry in 700 µs. No
-       top-level test waits for a 2 s expiry (see below).
+     - 2 s: ``test_range_rto_max*`` takes 2,000,000 µs as ``RTO_MAX`` and
+       as a base RTO and sees no expiry in 700 µs. No top-level test waits
+       for a 2 s expiry (see below).
    * - 802.1Q tag
      - off: ``test_range_layouts_*`` and most others
      - on: ``test_range_layouts_*``, ``test_range_messages_*``,

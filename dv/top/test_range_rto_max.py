@@ -16,13 +16,14 @@ def templates():
     return {0: Template(bytes((i * 5 + 3) & 0xFF for i in range(64)), [(8, 4)], 40, 0x0F0F)}
 
 
-@cocotb.test()
-async def test_range_rto_max(dut):
+async def run(dut, speed_25g, phase):
     tick = 256  # the shortest the specification allows, 32 cycles a microsecond
     cycles_per_us = tick // 8
     rtos = {0: RTO_MIN_US, 1: RTO_MIN_US, 2: RTO_TOP_US}
-    tb = await range_setup(dut, "range_rto_max", sessions=(0, 1, 2), templates=templates(), seed=64,
-                           tick_period=tick, session_config=lambda s: {"rto": rtos[s]}, watchdog=200_000)
+    tb = await range_setup(dut, "range_rto_max" if speed_25g else "range_rto_max_10g", speed_25g=speed_25g,
+                           tx_phase=phase, rx_phase=(phase + 2) % 5, sessions=(0, 1, 2), templates=templates(),
+                           seed=64 + phase, tick_period=tick, session_config=lambda s: {"rto": rtos[s]},
+                           watchdog=200_000)
     wire = WireLog(tb)
     staged = await tb.read(rm.STG_RTO)
     if staged & 0x1FFFFF != RTO_TOP_US:
@@ -69,6 +70,16 @@ async def test_range_rto_max(dut):
     await tb.cycles(600)
     tb.check_streams()
     tb.finish()
+
+
+@cocotb.test()
+async def test_range_rto_max(dut):
+    await run(dut, True, 0)
+
+
+@cocotb.test()
+async def test_range_rto_max_10g(dut):
+    await run(dut, False, 1)
 
 
 @cocotb.test()
