@@ -29,6 +29,13 @@ Failing tests and surviving faults
        pass but made test_rx_window_update see a pure ACK before the word
        that made the update due, which was not explained in time, so that
        change was taken back.
+   * - ``test_link_after_abort_host_25g``
+     - At 25G a host frame that waits behind an order frame starts in lane 4
+       of the third block after the frame's terminate or error block, where
+       lane 0 of that block is already allowed. The specification starts a
+       non-order frame in the earliest lane the gap rule allows, so each such
+       frame starts 4 bytes late. At 10G it starts in lane 4 of the second
+       block, the earliest. All 10 host frames reach the peer.
    * - ``test_range_late_anywhere_25g``, ``test_range_late_anywhere_10g``,
        ``test_range_messages_25g``, ``test_range_messages_10g``
      - These load templates whose compensation field lies ahead of a late

@@ -202,9 +202,16 @@ Tests
        at the first block that the gap rule (error block as a terminate in
        lane 7) and the start latency allow, and reach the far end through
        the Clause 49 receive state machine within 1,000 cycles, with no RTO
-       expiry and no retransmission. Twice a host frame waits behind a
-       512-byte order that is aborted, and must reach the far end.
-     - start right after an error block, 24 followers and 2 host frames per
+       expiry and no retransmission.
+     - start right after an error block, 24 followers per bench, 10G phases
+       0 and 3
+     -
+   * - ``test_link_after_abort_host_25g``, ``test_link_after_abort_host_10g``
+     - A host frame waits behind a 512-byte order frame that is aborted 60
+       to 64 cycles in, and behind one that is committed and ends with its
+       terminate block. It must reach the far end and start where the gap
+       rule allows, in the earliest lane of its start block.
+     - host frame after an error block and after a terminate, 10 per
        bench, 10G phases 0 and 3
      -
    * - ``test_random_5000``, ``test_random_10g``

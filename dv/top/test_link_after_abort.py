@@ -22,8 +22,9 @@ ARM_GAPS = (0, 1, 2)
 # More blocks than the line needs to carry a 64-byte order, and far less than the RTO.
 ARRIVAL_LIMIT = 1000
 HOST_ETHERTYPE = 0x88B5
-# a host frame queued as the long order starts is complete in its FIFO well before this abort
-HOST_ABORT_DELAY = 60
+# A host frame queued as the long order starts is complete in its FIFO well before these aborts.
+# They fall on different blocks and take phases of the long frame.
+HOST_ABORT_DELAYS = (60, 61, 62, 63, 64)
 
 
 def body(length, seed):
@@ -39,9 +40,10 @@ def templates():
             ABORTED_LONG: Template(body(512, 4), [(40, 4)], 500, 0x5A5A)}
 
 
-def gap_ok(error_block, start_block, lane):
-    """The gap rule with the error block as a terminate character in lane 7."""
-    return 8 * start_block + lane - (8 * error_block + 8) >= 12
+def gap_ok(error_block, start_block, lane, terminate_lane=7):
+    """The gap rule, from the terminate character of the block that ends the frame. An error block
+    counts as a terminate character in lane 7, after the last FCS byte in lane 6."""
+    return 8 * start_block + lane - (8 * error_block + terminate_lane) >= 12
 
 
 class StartWatch:
@@ -49,11 +51,14 @@ class StartWatch:
 
     def __init__(self, tb):
         self.starts = []  # (block index, take cycle, lane)
+        self.terminate_lanes = {}  # block index -> lane of the terminate character
         tb.on_tx_block.append(self._block)
 
     def _block(self, index, column, cycle):
         if column.kind == "S":
             self.starts.append((index, cycle, column.lane))
+        elif column.kind == "T":
+            self.terminate_lanes[index] = column.lane
 
     def first_after(self, block):
         return next((entry for entry in self.starts if entry[0] > block), None)
@@ -139,9 +144,10 @@ async def case(tb, watch, ending, gap, follower, summary):
                 "at once" if at_once else f"after {tb.cycle - committed_at} cycles")
 
 
-async def host_case(tb, watch, summary):
-    """A host frame waits behind an order frame that is then aborted."""
-    label = "host frame behind an aborted order"
+async def host_case(tb, watch, delay, summary, committed=False):
+    """A host frame waits behind an order frame that is then aborted, or that ends normally."""
+    label = (f"host frame behind an order {'committed' if committed else 'aborted'} {delay} cycles into "
+             f"its frame")
     await tb.quiesce()
     before = len(tb.peer.host_frames)
     aborted = tb.arm(0, ABORTED_LONG)
@@ -151,11 +157,15 @@ async def host_case(tb, watch, summary):
     host = raw(Ether(dst="02:00:00:00:99:02", src=mac_text(tb.model.local_mac), type=HOST_ETHERTYPE) / content)
     tb.host_send(host)
     summary["host_frames"] += 1
-    tb.abort(aborted, at=tb.cycle + HOST_ABORT_DELAY)
-    if await wait_done(tb, aborted) != rm.ABORTED:
-        tb.error(f"{label}: aborted order {rm.outcome_name(aborted.outcome)}")
-    await tb.until(lambda: aborted.frame is not None, 2000, f"{label}: end of the aborted frame")
+    if committed:
+        tb.commit(aborted, at=tb.cycle + delay)
+    else:
+        tb.abort(aborted, at=tb.cycle + delay)
+    if await wait_done(tb, aborted) != (rm.COMMITTED if committed else rm.ABORTED):
+        tb.error(f"{label}: first order {rm.outcome_name(aborted.outcome)}")
+    await tb.until(lambda: aborted.frame is not None, 2000, f"{label}: end of the first frame")
     error_block = aborted.frame.end_block
+    terminate_lane = watch.terminate_lanes.get(error_block, 7)
     try:
         await tb.until(lambda: len(tb.peer.host_frames) > before, ARRIVAL_LIMIT, f"{label}: host frame at the peer")
         if raw(tb.peer.host_frames[before]) != host:
@@ -168,14 +178,21 @@ async def host_case(tb, watch, summary):
         tb.error(f"{label}: no start block after the error block")
         return
     start_block, _, lane = first
-    if not gap_ok(error_block, start_block, lane):
-        tb.error(f"{label}: start block {start_block - error_block} blocks after the error block in lane {lane}, "
-                 f"inside the gap")
+    if not gap_ok(error_block, start_block, lane, terminate_lane):
+        tb.error(f"{label}: start block {start_block - error_block} blocks after the frame's last block in lane "
+                 f"{lane}, inside the gap")
+    elif lane == 4 and gap_ok(error_block, start_block, 0, terminate_lane):
+        # a non-order frame starts in the earliest lane the gap rule allows
+        tb.error(f"{label}: start in lane 4 of block {start_block - error_block} after the frame's last block, "
+                 f"where lane 0 is allowed")
+    ending = f"terminate in lane {terminate_lane}" if committed else "error block"
+    key = f"{ending}, start block +{start_block - error_block} lane {lane}"
+    summary["host_starts"][key] = summary["host_starts"].get(key, 0) + 1
     tb.log.info("%s: error block %d, start block %d in lane %d", label, error_block, start_block, lane)
 
 
-async def bench(dut, speed_25g, phase, benches):
-    name = f"link_after_abort_{'25g' if speed_25g else f'10g_p{phase}'}"
+async def bench(dut, speed_25g, phase, benches, host=False):
+    name = f"link_after_abort{'_host' if host else ''}_{'25g' if speed_25g else f'10g_p{phase}'}"
     tb = await standard_setup(dut, name, speed_25g=speed_25g, tx_phase=phase, rx_phase=(phase + 2) % 5,
                               templates=templates(), tick_period=TICK_PERIOD, seed=71 + phase,
                               session_config=lambda s: {"rto": RTO_US}, watchdog=400_000)
@@ -188,13 +205,17 @@ async def bench(dut, speed_25g, phase, benches):
     rto_before = await tb.counter("rto_expiry")
     retransmit_before = await tb.counter("retransmit_frame")
     summary = {"delivered_at_once": 0, "after_rto": 0, "blocks_later": {}, "host_frames": 0,
-               "host_frames_lost": 0, "refused": []}
-    for ending in ENDINGS:
-        for gap in ARM_GAPS:
-            for follower in (LANE_4, LANE_0):
-                await case(tb, watch, ending, gap, follower, summary)
-    for _ in range(2):
-        await host_case(tb, watch, summary)
+               "host_frames_lost": 0, "host_starts": {}, "refused": []}
+    if host:
+        for delay in HOST_ABORT_DELAYS:
+            await host_case(tb, watch, delay, summary)
+        for delay in HOST_ABORT_DELAYS:
+            await host_case(tb, watch, delay, summary, committed=True)
+    else:
+        for ending in ENDINGS:
+            for gap in ARM_GAPS:
+                for follower in (LANE_4, LANE_0):
+                    await case(tb, watch, ending, gap, follower, summary)
     await tb.quiesce()
     await tb.cycles(500)
     tb.check_streams()
@@ -212,13 +233,13 @@ async def bench(dut, speed_25g, phase, benches):
     tb.finish(tshark=True)
 
 
-async def each_phase(dut, speed_25g, phases):
+async def each_phase(dut, speed_25g, phases, host=False):
     """One bench per strobe phase; a bench that stops on a failure has its clock stopped too."""
     failures = []
     for phase in phases:
         benches = []
         try:
-            await bench(dut, speed_25g, phase, benches)
+            await bench(dut, speed_25g, phase, benches, host)
         except AssertionError as failure:
             failures.append(f"phase {phase}: {failure}")
         for tb in benches:
@@ -234,3 +255,13 @@ async def test_link_after_abort_25g(dut):
 @cocotb.test()
 async def test_link_after_abort_10g(dut):
     await each_phase(dut, False, (0, 3))
+
+
+@cocotb.test()
+async def test_link_after_abort_host_25g(dut):
+    await each_phase(dut, True, (0,), host=True)
+
+
+@cocotb.test()
+async def test_link_after_abort_host_10g(dut):
+    await each_phase(dut, False, (0, 3), host=True)
