@@ -224,7 +224,7 @@ async def bench(dut, speed_25g, phase, benches, host=False):
     retransmitted = await tb.counter("retransmit_frame") - retransmit_before
     if rto or retransmitted:
         tb.error(f"{rto} RTO expiries and {retransmitted} retransmissions, expected none")
-    replaced = sum(count for kind, count in tb.tx_receiver.replaced.items() if " " not in kind)
+    replaced = sum(tb.tx_receiver.replaced.values())
     if replaced:
         tb.error(f"the far-end receiver replaced {replaced} blocks with error characters "
                  f"({dict(tb.tx_receiver.replaced)})")

@@ -268,7 +268,6 @@ class ReceiveStateMachine:
 
     def _replace(self, column, tag):
         self.replaced[column.kind] += 1
-        self.replaced[f"{column.kind} after {self.state}"] += 1
         return _error_column(column.btype), tag
 
     def push(self, column, tag=None):

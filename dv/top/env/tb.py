@@ -1024,7 +1024,7 @@ class Testbench:
         if self.latency["late_to_block"]:
             values = self.latency["late_to_block"]
             self.record(late_to_block_max=max(v for v, _ in values))
-        replaced = sum(count for kind, count in self.tx_receiver.replaced.items() if " " not in kind)
+        replaced = sum(self.tx_receiver.replaced.values())
         self.record(far_end_replaced_blocks=replaced)
         self.record(errors=len(self.errors), cycles=self.cycle, rx_slips=self.rx_slips,
                     ip_id_gaps=self.peer.ip_id_gaps)
