@@ -49,6 +49,19 @@ Failing tests and surviving faults
        was taken is refused ``SESSION``, and the first one accepted comes a
        cycle later. The specification has the write take effect in the cycle
        after the handshake and refuses arms only in that cycle and the next.
+   * - ``test_link_after_abort_host_25g``
+     - At 25G a host frame that waits behind an order frame starts in lane 4
+       of the third block after the frame's terminate or error block, where
+       lane 0 of that block is already allowed. The specification starts a
+       non-order frame in the earliest lane the gap rule allows, so each such
+       frame starts 4 bytes late. At 10G it starts in lane 4 of the second
+       block, the earliest. All 10 host frames reach the peer.
+   * - ``test_range_late_anywhere_25g``, ``test_range_late_anywhere_10g``,
+       ``test_range_messages_25g``, ``test_range_messages_10g``
+     - These load templates whose compensation field lies ahead of a late
+       field, some with a field ending on the last message byte. They pass
+       with the frame builder that takes such templates, and fail where the
+       template commit still refuses them.
 
 Targets and checks not met or not run
 -------------------------------------

@@ -1,20 +1,26 @@
 """High BER at the top level: the threshold in a window, a cut order, refused arms and the clear after a clean window."""
 
+import os
+
 import cocotb
 
 from env import pcs
 from env import regmap as rm
 from env.model import Template
 from env.tb import simple_order, standard_setup, wait_done, wait_start
-from scenarios.link import RX_LOCAL_FAULT, TxWatch, counter_deltas, counters, data_column
+from scenarios.link import REACTION, RX_LOCAL_FAULT, TxWatch, counter_deltas, counters, data_column
 from scenarios.lock import compare, run_model, slip_headers
 
 WINDOW_CYCLES = {True: 781_250, False: 48_828}
 LIMIT = {True: 97, False: 16}
 SPACING = 8  # blocks between invalid headers, so that no lock window sees 16
-REACTION = 40
+# high BER changes in STATUS two cycles after the deciding header's block or the window's last cycle
+STATUS_DELAY = 2
 IDLE = pcs.idle_column()
 MARGIN = 300  # cycles kept clear of a window boundary
+# The clear at 25G needs two windows of 781,250 cycles, about 12 minutes on the simulator, so that
+# run is registered on request only.
+LONG_RUNS = os.environ.get("GFT_LONG_RUNS") == "1"
 
 
 async def invalid_headers(tb, count):
@@ -53,13 +59,18 @@ async def cut_order(tb, label, inject):
     await wait_start(tb, order)
     await tb.cycles(6)
     deciding = await inject()
+    rose = deciding + STATUS_DELAY
     if await wait_done(tb, order) != rm.OUT_LINK_FAULT:
         tb.error(f"{label}: order on the wire ended {rm.outcome_name(order.outcome)}")
+    elif order.done_cycle > rose + REACTION:
+        tb.error(f"{label}: done of the cut order in cycle {order.done_cycle}, high BER rose in STATUS in cycle "
+                 f"{rose} (limit {REACTION} cycles)")
     await tb.until(lambda: order.frame is not None, 2000, f"{label}: end of the cut frame")
     if order.frame.status != "aborted":
         tb.error(f"{label}: order frame ended {order.frame.status}, expected an error block")
-    elif order.frame.end_cycle > deciding + REACTION:
-        tb.error(f"{label}: order cut in cycle {order.frame.end_cycle}, high BER from the header of cycle {deciding}")
+    elif order.frame.end_cycle - 1 > rose + REACTION:
+        tb.error(f"{label}: error block of the cut order loaded in cycle {order.frame.end_cycle - 1}, high BER rose "
+                 f"in STATUS in cycle {rose} (limit {REACTION} cycles)")
     return deciding
 
 
@@ -96,8 +107,9 @@ async def blocks_during_hi_ber(tb):
     return deltas
 
 
-async def run(dut, speed_25g):
-    name = f"fault_hi_ber_{'25g' if speed_25g else '10g'}"
+async def run(dut, speed_25g, full_clear=False):
+    name = f"fault_hi_ber_{'25g' if speed_25g else '10g'}{'_clear' if speed_25g and full_clear else ''}"
+    full_clear = full_clear or not speed_25g
     window = WINDOW_CYCLES[speed_25g]
     limit = LIMIT[speed_25g]
     templates = {0: Template(bytes((k * 19) & 0xFF for k in range(512)), [(40, 4)], 500, 0x6161),
@@ -135,8 +147,13 @@ async def run(dut, speed_25g):
     if deltas != {"pcs_hi_ber": 1, "pcs_lock_lost": 0}:
         tb.error(f"counters {deltas} after the limit, expected one high BER and no loss of lock")
     results["declared"] = declared
+    await tb.cycles(REACTION)
+    first_sets = watch.fault_sets("remote", since=declared)
+    if not first_sets or first_sets[0] - 1 > declared + STATUS_DELAY + REACTION:
+        tb.error(f"first remote fault set loaded in cycle {first_sets[0] - 1 if first_sets else None}, high BER rose "
+                 f"in STATUS in cycle {declared + STATUS_DELAY} (limit {REACTION} cycles)")
 
-    if speed_25g:
+    if not full_clear:
         # high BER holds, and goes with lock: without lock it is not declared
         await tb.cycles(5000)
         await expect_status(tb, rm.HI_BER, rm.HI_BER, "5,000 cycles later")
@@ -147,8 +164,9 @@ async def run(dut, speed_25g):
         await expect_status(tb, rm.BLOCK_LOCK, rm.BLOCK_LOCK | rm.HI_BER | rm.LOCAL_FAULT, "after lock came back")
     else:
         # the window of the declaration ends without clearing it, the next clean window clears it
-        declared_window_end = locked + 2 * window
-        clear = locked + 3 * window + 2
+        declaring = 1 if speed_25g else 2
+        declared_window_end = locked + declaring * window
+        clear = locked + (declaring + 1) * window + STATUS_DELAY
         await tb.until(lambda: tb.cycle > declared_window_end + MARGIN, 2 * window, "end of the declaring window")
         await expect_status(tb, rm.HI_BER, rm.HI_BER | RX_LOCAL_FAULT,
                             "after the end of the window that declared high BER")
@@ -159,7 +177,8 @@ async def run(dut, speed_25g):
         if not sets or sets[-1] < clear - MARGIN:
             tb.error(f"remote fault sets stopped in cycle {sets[-1] if sets else None}, high BER clears in cycle {clear}")
         elif sets[-1] > clear + REACTION:
-            tb.error(f"remote fault sets went on to cycle {sets[-1]}, high BER cleared in cycle {clear}")
+            tb.error(f"remote fault sets went on to cycle {sets[-1]}, high BER fell in STATUS in cycle {clear} "
+                     f"(limit {REACTION} cycles)")
         results["last_remote_set_after_clear"] = sets[-1] - clear if sets else None
     tb.model.link_fault = False
     order = await simple_order(tb, 0, 1)
@@ -179,3 +198,13 @@ async def test_fault_hi_ber_10g(dut):
 @cocotb.test()
 async def test_fault_hi_ber_25g(dut):
     await run(dut, True)
+
+
+async def fault_hi_ber_25g_clear(dut):
+    """The 25G run with the clear at full length: the declaring window ends, and a clean one clears it."""
+    await run(dut, True, full_clear=True)
+
+
+# Registered only for a long run, so that a plain run never starts it by name.
+if LONG_RUNS:
+    test_fault_hi_ber_25g_clear = cocotb.test(fault_hi_ber_25g_clear)
