@@ -18,32 +18,6 @@ Failing tests and surviving faults
 
    * - Item
      - Reason
-   * - ``test_dr_rx.test_rx_window_scale``
-     - The test expects a window update at receive scale 14 after the
-       strategy drains 8,192 bytes with ``RX_WINDOW`` 65,535. Every ACK
-       before the drain carried window field 3, and the drained window gives
-       field 3 as well, so under the rule that judges updates on the rounded
-       window no update is due, and one would repeat the previous ACK. The
-       test's expectation is still the one of the byte rule.
-   * - ``test_range_rx_scale14_drained``
-     - At receive scale 14 with ``RX_WINDOW`` 32,768 the strategy drains
-       6,000 bytes. The engine sends a window update about every 1,500 bytes
-       drained, each with window field 1, and none after the last bytes
-       leave, so the peer is told 16,384 bytes while 32,768 are free until
-       new data arrives. The specification judges the opening on the window
-       in bytes before scaling, and the test expects it judged on the field
-       the peer is told. Judging it on the rounded window made this test
-       pass but made test_rx_window_update see a pure ACK before the word
-       that made the update due, which was not explained in time, so that
-       change was taken back.
-   * - ``test_rx_dup_ack_window_25g``, ``test_rx_dup_ack_window_10g``
-     - While segments past a hole arrive, the engine's duplicate ACKs carry
-       the window of their own moment, and window updates still go out. When
-       the strategy drains between the segments, a peer that counts
-       duplicates by RFC 5681 sees none at scale 0 and takes a window update
-       for one at scale 14, so it waits for its RTO or resends too early.
-       The tests expect the rule that holds the window field while the hole
-       is open, which is not yet in the specification.
    * - ``test_rules_arm_at_activation``
      - An arm three cycles after the cycle in which the ``ACTIVATE`` write
        was taken is refused ``SESSION``, and the first one accepted comes a
@@ -56,12 +30,6 @@ Failing tests and surviving faults
        non-order frame in the earliest lane the gap rule allows, so each such
        frame starts 4 bytes late. At 10G it starts in lane 4 of the second
        block, the earliest. All 10 host frames reach the peer.
-   * - ``test_range_late_anywhere_25g``, ``test_range_late_anywhere_10g``,
-       ``test_range_messages_25g``, ``test_range_messages_10g``
-     - These load templates whose compensation field lies ahead of a late
-       field, some with a field ending on the last message byte. They pass
-       with the frame builder that takes such templates, and fail where the
-       template commit still refuses them.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -125,29 +93,6 @@ Features not built and weaknesses
 
    * - Item
      - Reason
-   * - Window of a duplicate ACK
-     - A duplicate ACK carries the current receive window. If the strategy
-       drained bytes since the last ACK, the first duplicate carries another
-       window, and a peer that follows RFC 5681 does not count it, so the
-       peer may need a fourth out-of-order segment before it retransmits. The
-       duplicate-ACK tests settle the window first.
-   * - Late field on the last message byte
-     - A late field cannot end on the last byte of a message, because the
-       template commit requires the compensation field after the last late
-       field. The compensation value is accumulated as each late word
-       arrives, so a field in the same block after the compensation field
-       could be served, but the frame builder and the template check do not
-       allow it yet. The range tests cover the latest legal position.
-   * - Start block after an error block
-     - The transmitter may send a start block in lane 4 right after the error
-       block that ends an aborted frame. The Clause 49 receive state machine
-       (ours included) replaces a start that follows an E block with error
-       characters, so a receiver drops that frame, and a committed order in it
-       is sent again only on its RTO.
-   * - Link fault with a committed order waiting
-     - A committed order that waits to start when a link fault appears stays
-       waiting and starts once the fault clears. No unit test of the frame
-       builder or the transmit control covers that case.
    * - Retransmission after a cut order
      - An order frame cut by a link fault retransmits its session's first
        unacknowledged message. When earlier messages are still unacknowledged,
