@@ -1207,7 +1207,10 @@ descriptor stores the ``TMPL_*`` descriptor registers. Commit checks the
 descriptor (length 32 to 512, field sizes 1 to 8, fields inside the message
 and not overlapping, compensation field inside the message and overlapping no
 late field), sums the template and makes it valid, or refuses it and leaves it
-invalid. Invalidate makes it invalid. Arms after an invalidate are refused
+invalid. The template memory is not cleared at reset, so a line that has not
+been written since reset holds unknown bytes. A commit that covers such a line
+is not refused, but its sum and the bytes its orders send are unknown.
+Invalidate makes it invalid. Arms after an invalidate are refused
 ``TEMPLATE``. A write, commit or invalidate of a template that an accepted
 order uses waits (busy) until that frame has read the template, so the order
 goes out with the content it was armed with.
