@@ -73,8 +73,8 @@ Units
      - parser, tuple match, checksums, ACK processing, segment decision
      - per-session flops
    * - ``gft_rx_buffer``
-     - receive cells, out-of-order table, payload stream, receive windows
-       (``gft_rx_window``)
+     - receive cells, out-of-order table and payload stream
+       (``gft_rx_store``), receive windows (``gft_rx_window``)
      - receive RAM
    * - ``gft_slowpath``
      - packet FIFO with rollback to the host, store-and-forward FIFO from it
@@ -433,7 +433,8 @@ the kept one and stops the update judgement until ``rcv_nxt`` moves. The
 frame builder reports a frame's end before it builds the next one, so a frame
 that was on the wire when the hold began still sets the field before the first
 duplicate is built. The kept fields took the receive buffer past the cell
-limit of one layout run, so the window accounting became a unit of its own.
+limit of one layout run, so it now only connects two children that are laid
+out apart, the cell store (``gft_rx_store``) and the window accounting.
 
 Session teardown
 ----------------

@@ -5,6 +5,7 @@ rtl/checkers/gft_pcs_rx_checker.sv
 rtl/checkers/gft_pcs_tx_checker.sv
 rtl/checkers/gft_regs_checker.sv
 rtl/checkers/gft_rx_buffer_checker.sv
+rtl/checkers/gft_rx_window_checker.sv
 rtl/checkers/gft_session_table_checker.sv
 rtl/checkers/gft_slowpath_checker.sv
 rtl/checkers/gft_tcp_rx_checker.sv

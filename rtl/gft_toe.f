@@ -28,6 +28,7 @@ rtl/rx/gft_pcs_rx_lock.sv
 rtl/rx/gft_pcs_rx_decode.sv
 rtl/rx/gft_pcs_rx_fault.sv
 rtl/rx/gft_pcs_rx.sv
+rtl/rx/gft_rx_store.sv
 rtl/rx/gft_rx_window.sv
 rtl/rx/gft_rx_buffer.sv
 rtl/rx/gft_rx_buffer_read.sv

@@ -7,8 +7,10 @@ rtl/common/models/fakeram7_256x256.sv
 rtl/common/models/fakeregfile_128x64.sv
 rtl/rx/gft_rx_ooo.sv
 rtl/rx/gft_rx_buffer_read.sv
+rtl/rx/gft_rx_store.sv
 rtl/rx/gft_rx_window.sv
 rtl/rx/gft_rx_buffer.sv
 rtl/checkers/gft_fifo_checker.sv
 rtl/checkers/gft_rx_buffer_checker.sv
+rtl/checkers/gft_rx_window_checker.sv
 dv/unit/rx_buffer/gft_rx_buffer_harness.sv

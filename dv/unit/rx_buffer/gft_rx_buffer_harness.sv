@@ -202,7 +202,7 @@ module gft_rx_buffer_harness
   assign release_seq = status.release_req.seq;
   assign release_seq_end = status.release_req.seq_end;
   assign delivered_event = events.rx_delivered_segment;
-  assign free_cells = 8'(u_rx_buffer.ring_tail_q - u_rx_buffer.ring_head_q);
+  assign free_cells = 8'(u_rx_buffer.u_store.ring_tail_q - u_rx_buffer.u_store.ring_head_q);
   assign read_window = window[read_session];
   assign read_avail = status.avail[read_session];
 

@@ -10,9 +10,11 @@ rtl/rx/gft_tcp_rx_decide.sv
 rtl/rx/gft_tcp_rx.sv
 rtl/rx/gft_rx_ooo.sv
 rtl/rx/gft_rx_buffer_read.sv
+rtl/rx/gft_rx_store.sv
 rtl/rx/gft_rx_window.sv
 rtl/rx/gft_rx_buffer.sv
 rtl/checkers/gft_fifo_checker.sv
 rtl/checkers/gft_tcp_rx_checker.sv
 rtl/checkers/gft_rx_buffer_checker.sv
+rtl/checkers/gft_rx_window_checker.sv
 dv/unit/tcp_rx/gft_rx_path_harness.sv
