@@ -1,4 +1,4 @@
-// Receive buffer: 128 cells of 128 bytes in one single-port RAM.
+// Receive cell store: 128 cells of 128 bytes in one single-port RAM.
 // Payload words are gathered into 256-bit lines and written as they arrive,
 // taking cells from a free ring through a speculative head that is kept when
 // the segment is delivered or held and rewound when it is dropped. The
