@@ -29,11 +29,15 @@ times a cycle.
        moves the block boundary by one bit. It can start at any bit offset and
        inject bad sync headers, bit errors and bursts of either.
    * - Far-end PCS and MAC
-     - Descrambles and decodes every transmitted block, checks the block-type
-       sequence (a start only after idle, ordered-set, terminate or error
-       blocks, only data blocks inside a frame, and a frame closed by a
-       terminate or error block), checks preamble and FCS, and drops frames
-       with an error block or a code error.
+     - Descrambles and decodes every transmitted block and checks the
+       block-type sequence (a start only after idle, ordered-set or terminate
+       blocks, never right after an error block, only data blocks inside a
+       frame, a frame closed by a terminate or error block, and no error
+       block between frames). The blocks
+       then pass the Clause 49 receive state machine, as a real receiver
+       would apply it, so a block it replaces with error characters reaches
+       the MAC as such. The MAC checks preamble and FCS and drops frames with
+       an error block or a code error.
    * - Peer
      - Checks every header field of the engine's frames, both checksums and
        the IPv4 identification sequence, reassembles each session's byte
@@ -190,17 +194,40 @@ Tests
        recovery and an order. ``IRQ_STATUS`` bit 1 and ``pcs_lock_lost``.
      - local and remote fault, slip search after loss of lock
      - DR-06
+   * - ``test_link_after_abort_25g``, ``test_link_after_abort_10g``
+     - A first order ends in an error block by a strategy abort at its start
+       block or 9 cycles into the frame, by a late miss or by a missing
+       commit, and a follower is armed 0, 1 and 2 cycles after that outcome
+       settles. The follower (64 bytes, start lane 4 or 0) must commit, start
+       at the first block that the gap rule (error block as a terminate in
+       lane 7) and the start latency allow, and reach the far end through
+       the Clause 49 receive state machine within 1,000 cycles, with no RTO
+       expiry and no retransmission.
+     - start right after an error block, 24 followers per bench, 10G phases
+       0 and 3
+     -
+   * - ``test_link_after_abort_host_25g``, ``test_link_after_abort_host_10g``
+     - A host frame waits behind a 512-byte order frame that is aborted 60
+       to 64 cycles in, and behind one that is committed and ends with its
+       terminate block. It must reach the far end and start where the gap
+       rule allows, in the earliest lane of its start block.
+     - host frame after an error block and after a terminate, 10 per
+       bench, 10G phases 0 and 3
+     -
    * - ``test_random_5000``, ``test_random_10g``
      - 5,000 accepted arms at 25G and 1,000 at 10G over 32 sessions and six
-       templates, exactly 30 % of them given an abort at a random cycle, 3 %
-       of late words at random (often too late) cycles. The strategy model
-       arms only when the model accepts (nothing undecided, no committed
-       order waiting for its start block, resources to spare) and counts a
-       refusal apart. Every reply and done against the model, every
-       committed frame good, every other frame ended by its error block or
-       never started, byte streams without gap or duplicate, ``snd_nxt`` by
-       snapshot, every received frame counted good, pool back to 512,
-       tshark clean.
+       templates, exactly 30 % of them given an abort at a random cycle, 3 % of
+       late words at random (often too late) cycles. The strategy model arms
+       only when the model accepts at the end of the arm cycle (nothing
+       undecided, no committed order waiting for its start block, resources to
+       spare) and counts a refusal apart. So an arm can fall in the cycle of
+       the abort before it or one or two cycles later, and a left-over word,
+       commit or abort of an earlier order can fall in the arm cycle or the
+       next. Each of these five cases must occur in the run. Every reply and
+       done against the model, every committed frame good, every other frame
+       ended by its error block or never started, byte streams without gap or
+       duplicate, ``snd_nxt`` by snapshot, every received frame counted good,
+       pool back to 512, tshark clean.
      - sequence wrap past 2^32, plain, VLAN, timestamps and both, all
        outcomes but ``LINK_FAULT`` and ``SESSION``
      - DR-01, DR-02
@@ -234,8 +261,8 @@ Tests
    * - ``test_corner_arm_after_abort``
      - An arm 0 to 4 cycles after an abort, with the aborted order on the
        wire or still waiting behind a 512-byte frame, the abort swept around
-       the cycle its start block falls due. An arm after the abort cycle must
-       be accepted.
+       the cycle its start block falls due. Every arm must be accepted, the
+       one in the abort cycle included.
      - 25G and 10G in two phases
      -
    * - ``test_corner_early_late_word``
@@ -276,7 +303,10 @@ Tests
      - 32 sessions of 128-byte messages, an arm and a commit in every cycle,
        the peer acknowledging every segment 3,906 cycles (10 µs) after it arrives: line
        fill of order frames against back-to-back frames at minimum gap
-       (206 bytes a frame) must reach 95 %, with no retransmission.
+       (206 bytes a frame) must reach 95 %, with no retransmission. Each arm
+       goes to the session with the fewest accepted orders so far (arms
+       awaiting their reply included), and every session must send order
+       frames during the measurement.
      - 32 sessions, about 150 messages in flight
      - DR-03 (ACK side not covered)
    * - ``test_retransmit``
@@ -339,7 +369,7 @@ Tests
        and ``US_COUNT`` keeps to the clock within 2 µs.
      - RTO 20 µs on the 1 µs tick, backoff, return to the base
      -
-   * - ``test_range_rto_max``
+   * - ``test_range_rto_max``, ``test_range_rto_max_10g``
      - At ``TICK_PERIOD`` 256, ``RTO_MAX`` reads 2,000,000 and ``STG_RTO``
        takes 2,000,000. With ``RTO_MAX`` at 2,000,000, five losses are sent
        again after 20, 40, 80, 160 and 320 µs. With ``RTO_MAX`` 100 the
@@ -347,7 +377,8 @@ Tests
        at 20 µs. A session with a base RTO of 2,000,000 µs has no expiry in
        700 µs and recovers by three duplicate ACKs. The full 2 s count is
        not run at the top level.
-     - ``RTO_MAX`` 2,000,000 and 100, base RTO 2,000,000
+     - ``RTO_MAX`` 2,000,000 and 100, base RTO 2,000,000, both speeds, 10G
+       phase 1
      -
    * - ``test_range_rto_base_above_max``
      - A base RTO of 2,000,000 µs under ``RTO_MAX`` 100 expires after
@@ -366,11 +397,13 @@ Tests
        window update, 10G phase 4
      -
    * - ``test_range_messages_25g``, ``test_range_messages_10g``
-     - Eight templates of 32 and 512 bytes in all four layouts, each with
+     - Ten templates of 32 and 512 bytes in all four layouts, each with
        late values all ones, all zeros and random: a field at byte 0, a last
        field that ends on the byte before a compensation field ending on the
-       last byte, one and four fields, and none. Descriptors outside the
-       ranges (a late field ending on the last byte, 31 and 513 bytes, a
+       last byte, a last field that ends on the last byte with the
+       compensation field ahead, one and four fields, and none. Descriptors
+       outside the ranges (a compensation field inside, on the first byte
+       of or on the last byte of a late field, 31 and 513 bytes, a
        compensation field past the end) are refused at commit, leave the
        slot out of ``TMPL_VALID`` and an arm on it is refused ``TEMPLATE``.
      - message 32 and 512 bytes, late field at byte 0 and ending as late as
@@ -387,6 +420,20 @@ Tests
      - late field at both ends of the payload at its deadline, both speeds,
        10G phase 2
      -
+   * - ``test_range_late_anywhere_25g``, ``test_range_late_anywhere_10g``
+     - The same deadline check, in all four layouts, for seven templates
+       whose compensation field lies ahead of some late field: fields of 4
+       and 8 bytes that end on the last byte of 32- and 512-byte messages
+       (start lane 0 and 4 for both lengths), a field right after the
+       compensation field in its block, one some blocks later, four fields
+       around a compensation field in the middle, and a compensation field
+       across a block boundary. A word at the deadline of the compensation
+       block commits, one cycle later gives ``LATE_MISS`` with the error
+       block at the compensation block. 13 fields per layout, 36 of the 52
+       cases due at the compensation block.
+     - late field ending on the last byte, field after the compensation
+       field, both speeds, 10G phase 4
+     -
    * - ``test_range_ack_bound_25g``, ``test_range_ack_bound_10g``
      - The throughput run (32 sessions, 128-byte orders in every cycle, the
        peer acknowledging at 10 µs) with ``ACK_BOUND`` 256 and
@@ -399,14 +446,6 @@ Tests
      - ACK bound under full order load, both speeds, 10G phase 2
      - DR-03
 
-In every ``test_range_*`` run no order is aborted, so a frame that ends
-without a good terminate and FCS is an error, and the peer checks the IPv4 and
-TCP checksums of every frame. The runs with lost segments apply tshark only to
-their loss-free first part.
-
-Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
-top-level test yet. Window probes and random initial state are not exercised
-either.
    * - ``test_rxpcs_sequence_25g``, ``test_rxpcs_sequence_10g``
      - Between good segments the peer's PCS sends a data block between
        frames, a start inside a frame, a terminate followed by a data, a
@@ -445,7 +484,10 @@ either.
        arms, four local fault sets then replace the remote fault, and four
        remote fault sets replace the local one again. A loss of lock ends a
        received local fault, and sets every 82 columns after the relock do
-       not raise it again.
+       not raise it again. The cut order's done and error block, the first
+       remote fault set and the last one must come within 16 cycles of the
+       fault's change in ``STATUS``, which is taken from the deciding column
+       (u + 3).
      - window edge at columns 127 and 128, sets in lane 0 and lane 4,
        each fault replacing the other, time of the clear, loss of lock
      - DR-06
@@ -461,7 +503,10 @@ either.
        data block is not counted in ``pcs_illegal_sequence``, a malformed
        block is counted in ``pcs_errored_block``, a good segment is lost
        and ``RX_LOCAL_FAULT`` stays low. At 25G high BER is held for 5,000
-       cycles and ends with a loss of lock.
+       cycles and ends with a loss of lock. The cut order's done and error
+       block and the first and last remote fault sets come within 16 cycles
+       of the change in ``STATUS``. ``fault_hi_ber_25g_clear`` runs the 25G
+       case with the 10G checks, the clear at full length.
      - limit minus one and limit at both speeds, clear at 10G
      -
    * - ``test_rx_dup_ack_25g``, ``test_rx_dup_ack_10g``
@@ -476,6 +521,27 @@ either.
        back to back, ahead of the orders.
      - 3, 6 and 17 segments past a hole, duplicate ACKs behind orders, the
        limit of 15
+     -
+   * - ``test_rx_dup_ack_window_25g``, ``test_rx_dup_ack_window_10g``
+     - In-order segments wait in the buffer with ``tready`` low, then a
+       segment is lost and three 100-byte segments follow it. The peer
+       counts a duplicate only when the ACK number and window equal those of
+       the frame before and it carries no data (RFC 5681, section 2), and
+       resends the lost segment on the third. At scale 0 (25G) the strategy
+       drains 1,000 bytes (below the update threshold) and then 2,000 bytes
+       (past it) between the segments, a 512-byte order of the session is on
+       the wire when the first segment arrives, and a window update waits
+       behind orders of another session when the hole opens. At scale 14
+       (10G, ``RX_WINDOW`` 32,768) the strategy drains 12,000 bytes, which
+       would raise the field from 1 to 2. Each time the resend must come
+       after the third segment and within three times 32 + ``ACK_BOUND`` +
+       200 cycles of it, so without an RTO. There must be one pure ACK per
+       held segment (one more allowed for the waiting update), every frame
+       of the session while the hole is open must carry the field of the
+       frame sent last before it, and the ACK of the filled gap the window
+       the buffer gives. Every byte reaches the strategy once and in order.
+     - drains below and past the threshold, order on the wire, waiting
+       update, scales 0 and 14
      -
    * - ``test_rx_ooo_limit``
      - Eight held segments over sessions 0, 1 and 2 (3, 3 and 2), then a
@@ -512,29 +578,231 @@ either.
      -
    * - ``test_fault_retransmit_25g``, ``test_fault_retransmit_10g``
      - With a 2 s RTO and ``RETRANS_BOUND`` 256, remote fault sets from the
-       peer cut a committed order, which must go out again within 456
-       cycles of ``STATUS`` showing the fault clear. They cut an undecided
-       order while an earlier message is unacknowledged: the order ends
-       ``LINK_FAULT`` and the earlier message must go again as quickly.
+       peer cut a committed order, whose start block must be loaded again
+       within 16 cycles, ``RETRANS_BOUND`` and one longest frame at the line
+       rate (465 cycles at 25G, 755 at 10G) of the fault's fall in
+       ``STATUS``, taken from the 128th column without a set. They cut an
+       undecided order while an earlier message is unacknowledged: the order
+       ends ``LINK_FAULT`` and the earlier message must go again as quickly.
        They cut an order of session 1 while a committed order of session 0
        waits behind it: the waiting order must be the first frame after the
-       fault, within 20 cycles of the clear, and reach the peer once.
+       fault, loaded within 16 cycles of the fall, and reach the peer once.
        ``rto_expiry`` counts nothing.
      - committed and undecided cuts, waiting committed order
      - DR-06
+   * - ``test_rules_rx_freeze``
+     - One session each gets a segment with RST, SYN, FIN, URG, no ACK, or
+       an ACK number past ``snd_nxt``. Each goes to the host whole with
+       reason 4 (the first three) or 6 and the session in ``tuser``, the
+       session becomes FROZEN, ``tcp_rx_freeze`` counts one, ``FROZEN``,
+       ``IRQ_STATUS`` bit 0 and ``toe_host_irq`` rise. After the freeze an
+       arm is refused ``SESSION``, data goes to the host with reason 5 and
+       not to the strategy, and the session sends nothing. The checks that
+       come before the flags: an RST for an unknown tuple goes to the host
+       with reason 3 and session 0, an RST with a bad TCP checksum is
+       dropped and counted and freezes nothing, and data with IP options
+       goes to the host with reason 0 and is not delivered. A SYN on a
+       DRAINED session freezes it as well.
+     - every freezing segment, reasons 0 and 3 to 6, freeze from DRAINED
+     -
+   * - ``test_rules_rx_overlap``
+     - One session with timestamps. A segment that starts 50 bytes before
+       ``rcv_nxt`` delivers only its new bytes. A fill that overlaps a held
+       segment by 50 bytes is delivered, then the held one trimmed. A
+       segment that overlaps a held one is dropped with an immediate
+       duplicate ACK (``tcp_rx_ooo_drop``). Old data and data past the right
+       edge are dropped with an immediate ACK (``tcp_rx_old_drop``). The
+       payload stream must equal the peer's bytes once and in order, and
+       every immediate ACK carries as TSecr the TSval of the last segment
+       that started at ``rcv_nxt``.
+     - front and back overlaps, overlap with a held segment, old and
+       out-of-window data, ``ts_recent`` rule
+     -
+   * - ``test_rules_expiry_limit``
+     - With ``EXPIRY_LIMIT`` 3, an RTO of 20 µs and ``RTO_MAX`` 80 µs on a
+       32-cycle tick, an unacknowledged order is sent again at 20 and 60 µs
+       and the session freezes at 140 µs (each within 4 µs):
+       ``retransmit_frame`` 2, ``rto_expiry`` 3, ``tcp_tx_freeze`` 1,
+       ``FROZEN`` and ``IRQ_STATUS`` bit 0, then no frame of the session and
+       arms refused ``SESSION``. With a limit of 0 another session sends six
+       times (20, 60, 140, 220, 300 and 380 µs) and stays ACTIVE, and after
+       an ACK of new data its next message goes again after the base RTO.
+     - freeze at the limit, limit 0, RTO doubling to ``RTO_MAX``, RTO back
+       to its base
+     -
+   * - ``test_rules_retransmit_bound``
+     - Three times an order of session 0 (RTO 20 µs) is lost at the peer
+       while 128-byte orders of seven other sessions are armed in every
+       cycle. The retransmission must start within ``RETRANS_BOUND`` (256)
+       plus one order frame plus 4 µs of the RTO, with order frames going
+       out ahead of it until then.
+     - retransmission past its bound under full order load
+     -
+   * - ``test_rules_host``
+     - A 1,519-byte frame from the host is dropped and counted in
+       ``host_tx_drop`` and a 1,518-byte one goes out as given. A frame of zero
+       bytes (one word with ``tkeep`` 0) is dropped without a count and the
+       frame behind it goes out. An 800-byte frame whose second half comes 300
+       cycles after its first starts only after its last word. With
+       ``host_toe_rx_tready`` low, frames of 1,400, 1,400, 1,400 and 200 bytes
+       arrive for the host: the third does not fit in the 4 KiB FIFO and is
+       dropped whole (``host_rx_rollback`` 1, ``IRQ_STATUS`` bit 2),
+       ``HOST_LEVEL`` reads 3,000, and the other three reach the host whole and
+       in order.
+     - 1,518 and 1,519 bytes, empty frame, a pause inside a host frame,
+       FIFO overflow
+     -
+   * - ``test_rules_host_bound``
+     - Orders of 128 bytes on eight sessions are armed in every cycle, so
+       they fill the line, while host frames of 60, 200, 600 and 1,500 bytes
+       arrive with ``HOST_BOUND`` 256. Each must start within
+       ``HOST_BOUND`` plus one order frame (27 cycles) plus 32 cycles of the
+       cycle its last word was taken, and go out once. Arm replies are not
+       judged, because a host frame that goes ahead moves the start of a
+       waiting order.
+     - host frame past its bound under full order load
+     -
+   * - ``test_rules_regs``
+     - ``IRQ_STATUS`` keeps its bits on a write of zeros and clears them on a
+       write of ones, and ``toe_host_irq`` follows ``IRQ_MASK``. An order goes
+       out with the TTL written to ``IP_TTL``. Session command codes 0, 6 and 7
+       and an activate of an ACTIVE session are refused without busy and change
+       nothing. Nine descriptors that break one rule each (length 31 and 513,
+       fields of 0 and 9 bytes, a field past the end, overlapping fields,
+       compensation field inside, before the last field or past the end) are
+       refused, leave the template invalid and the sum in ``TMPL_STATUS``
+       unchanged. Four at the edges of the rules are taken and their orders go
+       out. After an invalidate an arm is refused ``TEMPLATE``. A message over
+       the session MSS is refused ``MSS`` and a second message over a quota of
+       one cell ``QUOTA``. Then 21 addresses not in the map read zero after a
+       write of all ones, and writes to 11 read-only registers are ignored.
+     - refused commands and commits, edge descriptors, ``MSS``, ``QUOTA``
+       and ``TEMPLATE`` refusals
+     -
+   * - ``test_rules_arm_at_activation``
+     - The ``ACTIVATE`` write is driven from the testbench's cycle loop, so
+       the cycle in which both its address and data are taken is known
+       exactly, and an arm of the session is placed in every cycle from two
+       before it to ten after it. Every arm up to two cycles after the
+       handshake (the activation cycle and the next) must be refused
+       ``SESSION`` and the arm three cycles after it accepted. Two sessions.
+     - the first cycle an arm of a new session is accepted
+     -
+   * - ``test_rules_snapshot_at_commit``
+     - A ``SNAPSHOT`` write placed like the activation above, with an
+       order's commit point from two cycles before to three cycles after the
+       cycle the snapshot is taken in (the cycle after the handshake).
+       ``SNAP_SND_NXT`` must hold the advanced ``snd_nxt`` only for a commit
+       point before that cycle, and the old one from that cycle on.
+     - snapshot in the cycle ``snd_nxt`` changes
+     -
+   * - ``test_rules_ack_to_arm_25g``, ``test_rules_ack_to_arm_10g``
+     - A session whose 128-byte window is full, and one whose quota of one
+       cell is held, each get the peer's ACK of their order while an arm is
+       placed in every cycle. Every arm before the first accept must be
+       refused ``WINDOW`` or ``QUOTA``, and the first accept must come no
+       earlier than the ACK's last block and at most 25 cycles after it.
+       Three rounds each.
+     - ACK to arm latency for the window and the quota, both speeds
+     -
+   * - ``test_rules_teardown_at_commit``
+     - ``DRAIN`` and ``FREEZE`` written like the activation above, each on a
+       session of its own, with the order's commit point from two cycles
+       before to two cycles after the cycle the command takes effect. A
+       commit point before it sends the order whole, one after it ends the
+       order ``SESSION`` with an error block and a done within 4 cycles.
+       Drained sessions reach DRAINED and frozen ones stay FROZEN.
+     - commit point against drain and freeze, cycle by cycle
+     -
+   * - ``test_rules_template_busy``
+     - A write line, a commit and an invalidate of a 512-byte template are
+       written three cycles after an order of it is armed, and the order is
+       committed 30 cycles after the arm. ``TMPL_STATUS`` must read busy
+       right after each command, and each order goes out with the message
+       it was armed with (the line write changes the last line, which the
+       frame reads last). After the line write a new commit gives the sum of
+       the new message within 2,000 cycles and orders carry it. An
+       invalidate of another template written while the commit waits is
+       ignored. After the invalidate the template is invalid and an arm is
+       refused ``TEMPLATE``.
+     - write line, commit and invalidate while an order holds the template,
+       a command written while busy
+     -
 
 Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
 top-level test yet. The outcome ``SESSION`` (drain and freeze), window probes
 and random initial state are not exercised either.
 
-The 25G BER window (781,250 cycles) is not run to its end at the top level.
-The simulator ran about 1,400 cycles a second there, and the clear needs the
-window of the declaration and one clean window after it, more than 1.5 million
-cycles or about 19 minutes.
-``test_fault_hi_ber_25g`` checks the limit and what high BER does, and ends
-it with a loss of lock. The clear of high BER is checked at 10G only.
-top-level test yet. The outcomes ``LINK_FAULT`` and ``SESSION`` (drain and
-freeze), window probes and the high-BER monitor are not exercised either.
+Apart from the late-field runs, which end orders by late misses, no
+``test_range_*`` run aborts an order, so a frame that ends without a good
+terminate and FCS is an error there. The peer checks the IPv4 and TCP
+checksums of every frame. The runs with lost segments apply tshark only to
+their loss-free first part.
+
+The 25G BER window is 781,250 cycles, and the clear of high BER needs the
+window of the declaration and one clean window after it, about 1.56 million
+cycles. ``test_fault_hi_ber_25g`` therefore checks the limit and what high BER
+does and ends it with a loss of lock. The clear at full length is the test
+``fault_hi_ber_25g_clear`` of the same module, which runs only when the
+environment sets GFT_LONG_RUNS=1, so ``make test`` does not run it. It has
+passed once: 1,564,384 cycles in 18 minutes of the simulator on a loaded
+machine (about 1,460 cycles a second). High BER still read set 300 cycles
+after the declaring window ended and read clear 16 cycles after the clear that
+the specification gives, and the last remote fault set was taken in the cycle
+of that clear.
+
+Range ends
+----------
+
+Each end of each range of the requirements has a top-level test at both
+speeds, except where the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Range
+     - Low end
+     - High end
+   * - Speed
+     - 10G: every test with a 10G bench
+     - 25G: every test with a 25G bench
+   * - Sessions
+     - 1: ``test_range_one_session_*``
+     - 32: ``test_range_32_sessions_*``, ``test_throughput``
+   * - MSS
+     - 64: ``test_range_mss_*``
+     - 1460: ``test_range_mss_*``, accept side only, because no message is
+       longer than 512 bytes
+   * - Window scale
+     - 0: ``test_range_window_*``
+     - 14: ``test_range_window_*``, ``test_range_rx_scale14_drained``
+   * - RTO
+     - 20 µs on the 1 µs tick: ``test_range_rto_20us_*``
+     - 2 s: ``test_range_rto_max*`` takes 2,000,000 µs as ``RTO_MAX`` and
+       as a base RTO and sees no expiry in 700 µs. No top-level test waits
+       for a 2 s expiry (see below).
+   * - 802.1Q tag
+     - off: ``test_range_layouts_*`` and most others
+     - on: ``test_range_layouts_*``, ``test_range_messages_*``,
+       ``test_range_late_*``
+   * - Timestamps
+     - off: ``test_range_layouts_*`` and most others
+     - on: ``test_range_layouts_*``, ``test_range_messages_*``,
+       ``test_range_late_*``
+   * - Message length
+     - 32 bytes: ``test_range_messages_*``, ``test_range_late_*``
+     - 512 bytes: ``test_range_messages_*``, ``test_range_late_*``
+   * - Late field position
+     - first payload byte: ``test_range_messages_*``,
+       ``test_range_late_deadlines_*``
+     - last payload byte: ``test_range_messages_*``,
+       ``test_range_late_anywhere_*``
+
+A 2 s RTO expiry takes 64 million cycles even at the shortest
+``TICK_PERIOD`` (256, 32 cycles per µs), about nine hours of the top-level
+simulator at about 2,000 cycles a second, so it is left to the transmit
+control unit test (see the known issues).
 
 Readings of the specification
 -----------------------------
@@ -580,14 +848,9 @@ the reading given here.
        there is an error.
    * - Whether aborted frames take an IPv4 identification value.
      - Gaps in the identification sequence are counted, not failed.
-   * - Error blocks outside a frame.
-     - Allowed by Clause 49, so not flagged.
-   * - A late field ending on the last byte of the message. The compensation
-       field must follow the last late field inside the message, so no valid
-       template has one.
-     - Such a descriptor is refused at commit. The range tests end a late
-       field on the byte before a compensation field that ends on the last
-       byte.
+   * - The block a late field is due for when the compensation field comes
+       first and crosses a block boundary.
+     - The first block holding a compensation byte.
    * - An MSS of 1460 against templates of at most 512 bytes.
      - No message can pass an MSS of 1460, so that end is tested on the
        accept side only.
@@ -603,9 +866,10 @@ the reading given here.
        back by the receive scale. Once the buffer is drained, that value
        must be within the update threshold of the drained window, at every
        receive scale.
-   * - An arm in the same cycle as an abort of the undecided order.
-     - Not settled, so ``ACCEPT`` and ``BUSY`` are both taken. From the next
-       cycle on the order is decided and the arm must be accepted.
+   * - A ``DRAIN`` or ``FREEZE`` that takes effect in the cycle of an
+       order's commit point.
+     - Either outcome is taken. The engine sends the order
+       (``test_rules_teardown_at_commit``).
    * - A stray commit and abort in one cycle.
      - ``stray_command`` may count them as one event or two.
    * - When a retransmission whose message was acknowledged "ends", freeing
@@ -780,10 +1044,12 @@ as missed.
    :header-rows: 1
    :widths: 30 70
 
-In the last run 92 of the 93 points were hit. The one missed is "orders on
-32 sessions" of ``test_throughput``: its arms go to the sessions in turn, one
-a cycle, and the accepted ones fall into step with the frame period, so
-orders went out on 18 sessions. It is listed in the known issues.
+In the last run of ``make coverage`` 92 of the 93 points were hit. The one
+missed was "orders on 32 sessions" of ``test_throughput``, whose arms then
+went to the sessions in turn and fell into step with the frame period, so
+orders went out on 18 sessions. The test now arms the session with the fewest
+orders and hit the point in its own run (35 to 37 order frames on each of the
+32 sessions). ``make coverage`` has not been run again since.
 
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~
