@@ -19,16 +19,12 @@ Failing tests and surviving faults
    * - Item
      - Reason
    * - ``test_dr_rx.test_rx_window_scale``
-     - With the receive buffer that judges window updates on the rounded
-       window and keeps the window field of each session's last frame, the
-       test sees no window update for session 1 (receive scale 14) after the
-       strategy drains 8,192 bytes, and reports it as missing. Whether the
-       test or the design is wrong under the rounded rule is still open.
-   * - ``test_rules_arm_at_activation``
-     - An arm three cycles after the cycle in which the ``ACTIVATE`` write
-       was taken is refused ``SESSION``, and the first one accepted comes a
-       cycle later. The specification has the write take effect in the cycle
-       after the handshake and refuses arms only in that cycle and the next.
+     - The test expects a window update for session 1 (receive scale 14,
+       ``RX_WINDOW`` 65,535) after the strategy drains 8,192 bytes. Every ACK
+       before the drain carried window field 3, and the drained window gives
+       field 3 as well, so under the rule that judges updates on the rounded
+       window no update is due, and one would repeat the previous ACK. The
+       test still holds the expectation of the byte rule.
    * - ``test_link_after_abort_host_25g``
      - At 25G a host frame that waits behind an order frame starts in lane 4
        of the third block after the frame's terminate or error block, where
