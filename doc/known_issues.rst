@@ -39,14 +39,6 @@ Targets and checks not met or not run
 
    * - Item
      - Reason
-   * - Layout of the slow path
-     - In ``make pnr`` the router leaves about 1,000 violations (M4 spacing,
-       end-of-line and shorts) along the pins of the three register-file
-       macros in the right-hand column of ``gft_slowpath``. The left-hand
-       column, mirrored, routes clean. Moving the column onto the site grid
-       or onto the same track phase as the left one did not help. The
-       extraction refuses the faulty layout, so the unit has no timing
-       figures. Its routed netlist is equal to the RTL.
    * - Units not laid out
      - ``make pnr`` has not laid out the retransmit pool (``gft_tx_pool``,
        eight RAM and sixteen register-file macros) in its final form, nor
