@@ -127,9 +127,9 @@ clock about as late as the unit's own registers do. Timing the ports against
 an ideal clock instead made the large units miss hold at their inputs (by up
 to 211.7 ps), because the tree of a large unit reaches its registers some
 hundreds of picoseconds after the clock edge. We therefore time the ports
-against the unit's own tree once it is built. The hook `syn/pnr/port_clock.tcl` runs after clock tree synthesis,
-finds the unit's earliest and latest flip-flop clock pins, and reads the SDC
-again so that each port delay counts from the clock's arrival at one of them
+against the unit's own tree once it is built. The hook
+`syn/pnr/port_clock.tcl` runs after clock tree synthesis, finds the unit's
+earliest and latest flip-flop clock pins, and reads the SDC again so that each port delay counts from the clock's arrival at one of them
 (`-reference_pin`), at each corner. Input hold and output setup count from the
 earliest leaf, input setup and output hold from the latest, so the far
 register may sit anywhere on a tree as wide as the unit's. Before the tree the
@@ -141,10 +141,18 @@ at the fast corner and the latest 647 ps after it at the slow corner.
 
 RAM macros are placed by `syn/pnr/macros.tcl` in columns from the left core
 edge, mirrored so that their pins face the core, with a 30 um channel between
-columns. A column along the right edge, turned to face left, left the router
-with about 900 spacing and short violations between the pin vias and the
-macro's own M4 power straps in the slow path, so every column now stands on
-the left. `syn/pnr/check_layout.py` reads the flow's reports and fails a unit
+columns. Both macro kinds have their signal pins along one edge, just off their
+own M4 power straps, and the router reaches them cleanly only where that edge
+meets the routing tracks in the right way. A column along the right edge,
+turned to face left, left about 900 spacing and short violations at those pins
+in the slow path. In the pool, columns that the macro placer had moved onto its
+own grid still had about 2,600 violations after five router passes, when that
+run was stopped. So the pins of each column stand in one line, a whole
+multiple of 0.576 um (the common pitch of the M3 to M7 tracks) away from the
+pin line of the first slow-path column, which routed clean, and every macro is
+placed there exactly.
+
+`syn/pnr/check_layout.py` reads the flow's reports and fails a unit
 whose synthesized netlist is over 40,000 cells, or that has an unrouted net, a
 router DRC or antenna violation, a negative setup or hold slack at either
 corner (slow for setup, fast for hold, both timed) or an equivalence check
