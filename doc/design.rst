@@ -47,12 +47,18 @@ Units
        rule, error block, fault signaling
      - CRC state, gap count
    * - ``gft_tx_frame``
-     - frame builder for orders, retransmissions, pure ACKs and host frames,
-       checksums, start lane, pre-block FIFO, late banks, the merge
+     - frame builder for orders, retransmissions, pure ACKs and host frames:
+       templates (``gft_tx_template``), header images and checksums
+       (``gft_tx_header``), late banks (``gft_tx_late``), payload fetch
+       (``gft_tx_fetch``), pre-blocks (``gft_tx_block``), pool copy
+       (``gft_tx_pool_copy``), and start selection, pre-block FIFO and the
+       merge (``gft_tx_frame_control``)
      - header image RAM, template RAM
    * - ``gft_tcp_tx``
-     - strategy port, arm decision, commit point, ``snd_nxt``, RTO, probes,
-       fast retransmit, ACK scheduling
+     - strategy port, arm decision, commit point and ``snd_nxt``
+       (``gft_tcp_tx_arm``), RTO, probes, fast retransmit and ACK scheduling
+       (``gft_tcp_tx_timer``), window room, ACK numbers and busy sessions
+       (``gft_tcp_tx_status``)
      - per-session flops
    * - ``gft_tx_pool``
      - cells, free list and prefetch queue, session lists, quotas, reclaimer
@@ -74,6 +80,7 @@ Units
      - per-session flops
    * - ``gft_rx_buffer``
      - receive cells, out-of-order table, payload stream, receive windows
+       (``gft_rx_window``)
      - receive RAM
    * - ``gft_slowpath``
      - packet FIFO with rollback to the host, store-and-forward FIFO from it
@@ -109,6 +116,16 @@ the FCS and terminate, the PCS encodes and scrambles, and the output register
 is loaded. Every piece of transmit state advances on that load, and the load of
 a frame's start block is its point of no return.
 
+The MAC keeps the block order that a Clause 49 receiver needs, and that
+receiver looks one block ahead. For the gap rule an error block counts as a
+terminate in lane 7, so at least one idle block separates it from the next
+start. An error pre-block that would open a frame ends it with no block on the
+wire, because an error block there could follow a terminate block and make the
+receiver discard the frame before it. The frame builder drops such an order
+before it reaches the MAC, so only the unit testbench presents one. The
+testbench in ``dv/unit/tx_link`` runs every transmitted block through the
+Clause 49 receive state machine of the receive PCS model.
+
 Arm to start block
 ~~~~~~~~~~~~~~~~~~
 
@@ -123,10 +140,14 @@ Take an arm presented in cycle t on an idle 25G line.
    * - t
      - The port's indices select the armed session's registered window and
        quota rooms (saturated narrow values), its state and MSS, and the
-       template's summary (valid, length, lane). Narrow compares against them
-       are registered as flags at the end of the cycle.
+       template's summary (valid, length, lane). The state, template, pool
+       and quota checks are registered as flags at the end of the cycle. The
+       window room, the MSS and the message length, alone and with the
+       length of an order committing now or just before, are registered as
+       they are.
    * - t+1
-     - The reply code is a priority mux over those flags. On accept, the order
+     - Two 11-bit compares give the MSS and window checks, and the reply code
+       is a priority mux over them and the flags. On accept, the order
        command goes through the arbiter to the frame builder, which raises
        the start bypass. The MAC passes the start and its lane to the PCS,
        whose output register picks one of the two start blocks that were
@@ -144,8 +165,8 @@ Both the room registers and the start bypass keep the wide logic out of the
 two cycles on which the latency rests. The window room of every session
 (``snd_una + snd_wnd - snd_nxt``, saturated to 11 bits) and its quota room
 (saturated to two messages) are registered every cycle, so cycle t holds only
-a 32-way mux and a narrow compare behind the late strategy inputs. The
-registers are a cycle old, and we correct for what that misses:
+a 32-way mux and, for the quota, a narrow compare behind the late strategy
+inputs. The registers are a cycle old, and we correct for what that misses:
 
 * A commit in cycle t-1 is not yet in the window room, so the arm compares its
   length plus the committed length as well (a commit in cycle t is handled
@@ -161,7 +182,12 @@ registers are a cycle old, and we correct for what that misses:
   room in the same way. ACKs, and the cells that the reclaimer returns on
   them, show a cycle later, which only refuses early.
 
-The cycle t+1 then holds a mux of registered flags and the accept. The start
+The window and MSS compares wait for cycle t+1. When the transmit TCP unit is
+laid out on its own, the session index comes from an input port that has
+already used a fifth of the period, and the 32-way mux, the length sum and the
+compare in series after it missed setup there by 63.8 ps. In t+1 they start
+from registers. The cycle t+1 then holds these two compares, a mux of
+registered flags and the accept. The start
 block carries only the preamble, so the PCS scrambles the lane 0 and lane 4
 start blocks from its scrambler state every cycle, beside the block that the
 MAC builds from the pre-block FIFO. The start decision, late in the cycle,
@@ -187,7 +213,12 @@ block is loaded.
 The merge also decides whether the block is replaced by an error block: a late
 field due in this block and not yet received (late miss), a terminate due
 before the commit point (no commit), or an abort. These are registered flags,
-so the merge is a mux in front of the CRC.
+so the merge is a mux in front of the CRC. The block builder marks each
+pre-block with the fields due in it. The block holding the first compensation
+byte is marked with every field of the template, because the compensation
+value is complete only once all late words are in. That is what lets the
+compensation field sit ahead of a late field, for example ahead of a field that
+ends on the last message byte.
 
 Order frames and speculation
 ----------------------------
@@ -415,6 +446,25 @@ ending later does not fire it again. The first design reset the base at every
 data arrival, which sent needless updates when the ACK for the data carried a
 larger window and missed updates when it carried a smaller one.
 
+Updates are judged on the window rounded down to the receive scale, because at
+scale 14 a gain in bytes often leaves the field unchanged and the update is
+wasted. The base is then off the unit grid after an arrival, so the rounded
+gain can be negative by up to one unit, and its compare must be signed. An
+unsigned compare took such a gain for a large one and sent an update on the
+first word taken.
+
+The window field follows every drained word, so a duplicate ACK would carry
+a larger window than the ACK before it whenever the strategy drained in
+between, and the peer would not count it. The window accounting
+(``gft_rx_window``) therefore keeps, per session, the field of the last frame
+that ended with the current ``rcv_nxt``, taken from the frame end report. A
+segment that is owed a duplicate ACK sets a hold, which switches the field to
+the kept one and stops the update judgement until ``rcv_nxt`` moves. The
+frame builder reports a frame's end before it builds the next one, so a frame
+that was on the wire when the hold began still sets the field before the first
+duplicate is built. The kept fields took the receive buffer past the cell
+limit of one layout run, so the window accounting became a unit of its own.
+
 Session teardown
 ----------------
 
@@ -449,7 +499,12 @@ starting point for layout.
      - Worst setup slack
      - Failing endpoints
      - Cells
-   * - ``make synth``, the merged design
+   * - ``make synth``, the merged design with the window and MSS compares
+       in the arm's decision cycle
+     - +405.9 ps
+     - 0
+     - 288,119
+   * - ``make synth``, the merged design before that change
      - +362.0 ps
      - 0
      - 282,773
@@ -512,8 +567,15 @@ into each group of registers in the two speed builds.
      - +947.6 ps
      - +948.4 ps
 
+The window flags of the table have since given way to compares in the
+decision cycle. In ``make synth`` of the merged design the strategy port now
+reaches the registered window room with a slack of +739.1 ps, the registered
+MSS with +759.4 ps and the message length plus a committing order's length
+with +433.8 ps. The decision reaches the undecided order's valid bit with
+a slack of +921.5 ps.
+
 The worst paths of ``make synth`` run from the late word port into the
-compensation register (+362.0 ps in the merged design), which this work did
+compensation register (+405.9 ps in the merged design), which this work did
 not touch, and its log
 gives the worst path into each of the groups above. The latest path by the
 layout estimate is the last transmit stage, from the frame builder's current

@@ -18,17 +18,24 @@ Failing tests and surviving faults
 
    * - Item
      - Reason
-   * - ``test_range_rx_scale14_drained``
-     - At receive scale 14 with ``RX_WINDOW`` 32,768 the strategy drains
-       6,000 bytes. The engine sends a window update about every 1,500 bytes
-       drained, each with window field 1, and none after the last bytes
-       leave, so the peer is told 16,384 bytes while 32,768 are free until
-       new data arrives. The specification judges the opening on the window
-       in bytes before scaling, and the test expects it judged on the field
-       the peer is told. Judging it on the rounded window made this test
-       pass but made test_rx_window_update see a pure ACK before the word
-       that made the update due, which was not explained in time, so that
-       change was taken back.
+   * - ``test_dr_rx.test_rx_window_scale``
+     - With the receive buffer that judges window updates on the rounded
+       window and keeps the window field of each session's last frame, the
+       test sees no window update for session 1 (receive scale 14) after the
+       strategy drains 8,192 bytes, and reports it as missing. Whether the
+       test or the design is wrong under the rounded rule is still open.
+   * - ``test_rules_arm_at_activation``
+     - An arm three cycles after the cycle in which the ``ACTIVATE`` write
+       was taken is refused ``SESSION``, and the first one accepted comes a
+       cycle later. The specification has the write take effect in the cycle
+       after the handshake and refuses arms only in that cycle and the next.
+   * - ``test_link_after_abort_host_25g``
+     - At 25G a host frame that waits behind an order frame starts in lane 4
+       of the third block after the frame's terminate or error block, where
+       lane 0 of that block is already allowed. The specification starts a
+       non-order frame in the earliest lane the gap rule allows, so each such
+       frame starts 4 bytes late. At 10G it starts in lane 4 of the second
+       block, the earliest. All 10 host frames reach the peer.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -84,34 +91,6 @@ Features not built and weaknesses
 
    * - Item
      - Reason
-   * - Late field on the last message byte
-     - A late field cannot end on the last byte of a message, because the
-       template commit requires the compensation field after the last late
-       field. The compensation value is accumulated as each late word
-       arrives, so a field in the same block after the compensation field
-       could be served, but the frame builder and the template check do not
-       allow it yet. The range tests cover the latest legal position.
-   * - Window of a duplicate ACK
-     - A duplicate ACK carries the current receive window. If the strategy
-       drained bytes since the last ACK, the first duplicate carries another
-       window, and a peer that follows RFC 5681 does not count it, so the
-       peer may need a fourth out-of-order segment before it retransmits. The
-       duplicate-ACK tests settle the window first.
-   * - Reaction to a link fault
-     - The specification bounds neither the cycles from a fault's rise or
-       clear to the transmitter's reaction nor the time until a cut message
-       goes out again. The tests allow 40 cycles and ``RETRANS_BOUND`` plus
-       200 cycles, and measured 5 to 9 and 2 to 3 cycles.
-   * - Start block after an error block
-     - The transmitter may send a start block in lane 4 right after the error
-       block that ends an aborted frame. The Clause 49 receive state machine
-       (ours included) replaces a start that follows an E block with error
-       characters, so a receiver drops that frame, and a committed order in it
-       is sent again only on its RTO.
-   * - Link fault with a committed order waiting
-     - A committed order that waits to start when a link fault appears stays
-       waiting and starts once the fault clears. No unit test of the frame
-       builder or the transmit control covers that case.
    * - Retransmission after a cut order
      - An order frame cut by a link fault retransmits its session's first
        unacknowledged message. When earlier messages are still unacknowledged,
@@ -137,21 +116,17 @@ Features not built and weaknesses
        by 230 to 260 ps on several hundred endpoints (Goldfield-TOE design, Timing).
        No layout has been run, so neither build is confirmed after placement
        and routing.
-   * - Cycles the random runs leave out
-     - The random strategy places no arm within two cycles after an abort
-       and no command of an earlier order in the arm cycle or the next. Both
-       cases failed when the runs were written (a stray late word taken by
-       the next order, a ``BUSY`` refusal after an abort). The first now
-       passes in test_corner_early_late_word, the second in
-       test_corner_arm_after_abort, and the random runs have not been rerun with those
-       cycles. The fault runs also arm only after the committed order ahead
-       has ended, because a retransmission's start block cannot be told from
-       the order's until the frame ends.
-   * - Throughput test on 32 sessions
-     - The throughput test arms the 32 sessions in turn, one a cycle, but
-       the accepted arms fall into step with the frame period, so orders go
-       out on 18 of the 32 sessions only. Its cover point "orders on 32
-       sessions" is missed in ``make coverage``.
+   * - Arms behind a committed order in the fault runs
+     - The random fault runs arm only after the committed order ahead has
+       ended, because the testbench cannot tell a retransmission's start
+       block from the order's until the frame ends. The loss-free random
+       runs arm as soon as the order's start block is loaded.
+   * - Interrupt on a dropped host frame
+     - The specification names ``IRQ_STATUS`` bit 2 "host frame dropped"
+       and does not say whether a frame from the host dropped for its
+       length sets it. The engine sets it for a frame for the host dropped
+       at the FIFO and not for ``host_tx_drop``. test_rules_host checks the
+       first and records the second.
    * - Assertions in the coverage runs
      - The Verilator builds of ``make coverage`` leave assertions out,
        because Verilator 5.052 fails ``a_snd_nxt_moves`` and

@@ -13,9 +13,11 @@ rtl/tx/gft_pcs_tx.sv
 rtl/tx/gft_tcp_tx.sv
 rtl/tx/gft_tcp_tx_arm.sv
 rtl/tx/gft_tcp_tx_timer.sv
+rtl/tx/gft_tcp_tx_status.sv
 rtl/tx/gft_tx_arb.sv
 rtl/tx/gft_tx_block.sv
 rtl/tx/gft_tx_fetch.sv
+rtl/tx/gft_tx_frame_control.sv
 rtl/tx/gft_tx_frame.sv
 rtl/tx/gft_tx_header.sv
 rtl/tx/gft_tx_late.sv
@@ -28,6 +30,7 @@ rtl/rx/gft_pcs_rx_lock.sv
 rtl/rx/gft_pcs_rx_decode.sv
 rtl/rx/gft_pcs_rx_fault.sv
 rtl/rx/gft_pcs_rx.sv
+rtl/rx/gft_rx_window.sv
 rtl/rx/gft_rx_buffer.sv
 rtl/rx/gft_rx_buffer_read.sv
 rtl/rx/gft_rx_ooo.sv
