@@ -87,7 +87,7 @@ step and their versions are in [tools/README.rst](tools/README.rst).
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 equivalent, none waived | `make mutants` |
 | Formal proofs | pass | 5 of 5 tasks (pool free side by induction, whole pool bounded at 15 cycles) | `make formal` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
-| Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 7 of 21 units run with the current constraints, all 7 meet every check; see Layout | `make pnr` |
+| Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 8 of 22 units run with the current constraints, all 8 meet every check; see Layout | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed, control outputs known from reset | `make gate` |
 
 `make test` runs 246 tests: 170 in the 14 unit folders and 76 in the 45
@@ -112,11 +112,11 @@ lists every failing test, missed target, missing feature and known weakness.
 `make pnr` takes each unit of the engine alone through synthesis, place and
 route and an equivalence check, and then runs `make gate`. One layout run takes
 at most 40,000 synthesized cells and the whole engine is far past that, so it
-is laid out unit by unit. The frame builder and the transmit TCP unit are past
-it too, so their parts are laid out instead and their own modules only connect
-those parts. Every unit uses the one design config `syn/pnr/config.mk` for the
-ASAP7 platform of OpenROAD-flow-scripts and the one constraint file
-`syn/pnr/unit.sdc`. The few settings that differ per unit (core utilization
+is laid out unit by unit. The frame builder, the transmit TCP unit and the
+receive buffer are past it too, so their parts are laid out instead, and their
+own modules only connect those parts. Every unit uses the one design config
+`syn/pnr/config.mk` for the ASAP7 platform of OpenROAD-flow-scripts and the
+one constraint file `syn/pnr/unit.sdc`. The few settings that differ per unit (core utilization
 and aspect ratio) are columns of `syn/pnr/units.txt`.
 
 A unit port carries one side of a path that crosses units, so the SDC gives
@@ -179,12 +179,13 @@ and macro placement.
 | tcp_tx_arm | | | | | | | | |
 | tcp_tx_status | | | | | | | | |
 | tcp_tx_timer | | | | | | | | |
-| tx_pool | | | | | | | | |
+| tx_pool | 39,730 | 78,127 | 24 | 0 | +175.8 | +35.6 | equal | 27 min |
 | tx_arb | 9,150 | 12,047 | 0 | 0 | +703.2 | +16.2 | equal | 5 min |
 | pcs_rx | 1,868 | 2,383 | 0 | 0 | +1503.7 | +24.0 | equal | 4 min |
 | mac_rx | 1,673 | 2,090 | 0 | 0 | +1268.5 | +26.8 | equal | 4 min |
 | tcp_rx | | | | | | | | |
-| rx_buffer | | | | | | | | |
+| rx_store | | | | | | | | |
+| rx_window | | | | | | | | |
 | slowpath | 13,333 | 17,155 | 6 | 0 | +589.9 | +15.5 | equal | 5 min |
 | session_table | 20,604 | 40,833 | 0 | 0 | +733.0 | +22.1 | equal | 16 min |
 | regs | 12,823 | 29,546 | 0 | 0 | +1028.3 | +13.0 | equal | 18 min |
