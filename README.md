@@ -116,8 +116,8 @@ is laid out unit by unit. The frame builder, the transmit TCP unit and the
 receive buffer are past it too, so their parts are laid out instead, and their
 own modules only connect those parts. Every unit uses the one design config
 `syn/pnr/config.mk` for the ASAP7 platform of OpenROAD-flow-scripts and the
-one constraint file `syn/pnr/unit.sdc`. The few settings that differ per unit (core utilization
-and aspect ratio) are columns of `syn/pnr/units.txt`.
+one constraint file `syn/pnr/unit.sdc`. The few settings that differ per unit
+(core utilization and aspect ratio) are columns of `syn/pnr/units.txt`.
 
 A unit port carries one side of a path that crosses units, so the SDC gives
 it a fifth of the 2,560 ps period as its maximum input or output delay (512 ps)
