@@ -46,21 +46,14 @@ Targets and checks not met or not run
 
    * - Item
      - Reason
-   * - Units not laid out
-     - ``make pnr`` has not laid out the retransmit pool (``gft_tx_pool``,
-       eight RAM and sixteen register-file macros) in its final form, nor
-       the frame builder's own logic outside its six parts. The transmit
-       TCP unit (51,322 cells) and the receive buffer (43,098 cells) are
-       past the 40,000-cell limit of one run and are still laid out whole.
-   * - Layout timing of the transmit TCP unit and the receive buffer
-     - In ``make pnr`` the transmit TCP unit misses hold by 211.7 ps and the
-       receive buffer by 20.8 ps, both on paths from an input port. The
-       unit SDC gives a port 20 ps of minimum delay against an ideal clock,
-       while the clock tree of these large units reaches their registers
-       230 to 470 ps later. The transmit TCP unit also misses setup by
-       63.8 ps from ``stg_tcptx_arm_session`` into the arm stage, on a path
-       that the unit SDC gives 2,048 ps because each side of a path between
-       units gets a fifth of the period. Neither is a path inside the unit.
+   * - Layout of the units changed last
+     - ``make pnr`` has laid out with the current constraints and macro
+       placement only the units whose figures the README's layout table
+       gives. The others (the parts of the frame builder, the transmit TCP
+       unit and the receive buffer, the receive TCP unit, the transmit MAC
+       and the register file) changed late in this release. Their layouts
+       of the final RTL have not run to the end yet, so they are not
+       confirmed.
    * - Full-range RTO run
      - The transmit control unit test that counts a base RTO and
        ``RTO_MAX`` of 2,000,000 µs with the µs tick in every cycle takes 64
