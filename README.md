@@ -87,7 +87,7 @@ step and their versions are in [tools/README.rst](tools/README.rst).
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 equivalent, none waived | `make mutants` |
 | Formal proofs | pass | 5 of 5 tasks (pool free side by induction, whole pool bounded at 15 cycles) | `make formal` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
-| Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 8 of 22 units run with the current constraints, all 8 meet every check; see Layout | `make pnr` |
+| Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 7 of 22 units run on the final RTL with the current constraints, all 7 meet every check; see Layout | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed, control outputs known from reset | `make gate` |
 
 `make test` runs 246 tests: 170 in the 14 unit folders and 76 in the 45
@@ -188,7 +188,7 @@ and macro placement.
 | rx_window | | | | | | | | |
 | slowpath | 13,333 | 17,155 | 6 | 0 | +589.9 | +15.5 | equal | 5 min |
 | session_table | 20,604 | 40,833 | 0 | 0 | +733.0 | +22.1 | equal | 16 min |
-| regs | 12,823 | 29,546 | 0 | 0 | +1028.3 | +13.0 | equal | 18 min |
+| regs | | | | | | | | |
 
 `make gate` runs one top-level test on the full synthesized netlist of
 `make synth` with the ASAP7 cell models and our macro models, starting from
