@@ -87,7 +87,7 @@ step and their versions are in [tools/README.rst](tools/README.rst).
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 equivalent, none waived | `make mutants` |
 | Formal proofs | pass | 5 of 5 tasks (pool free side by induction, whole pool bounded at 15 cycles) | `make formal` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
-| Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 6 of 21 units run with the current constraints, all 6 meet every check; see Layout | `make pnr` |
+| Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 7 of 22 units run on the final RTL with the current constraints, all 7 meet every check; see Layout | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed, control outputs known from reset | `make gate` |
 
 `make test` runs 246 tests: 170 in the 14 unit folders and 76 in the 45
@@ -112,12 +112,12 @@ lists every failing test, missed target, missing feature and known weakness.
 `make pnr` takes each unit of the engine alone through synthesis, place and
 route and an equivalence check, and then runs `make gate`. One layout run takes
 at most 40,000 synthesized cells and the whole engine is far past that, so it
-is laid out unit by unit. The frame builder and the transmit TCP unit are past
-it too, so their parts are laid out instead and their own modules only connect
-those parts. Every unit uses the one design config `syn/pnr/config.mk` for the
-ASAP7 platform of OpenROAD-flow-scripts and the one constraint file
-`syn/pnr/unit.sdc`. The few settings that differ per unit (core utilization
-and aspect ratio) are columns of `syn/pnr/units.txt`.
+is laid out unit by unit. The frame builder, the transmit TCP unit and the
+receive buffer are past it too, so their parts are laid out instead, and their
+own modules only connect those parts. Every unit uses the one design config
+`syn/pnr/config.mk` for the ASAP7 platform of OpenROAD-flow-scripts and the
+one constraint file `syn/pnr/unit.sdc`. The few settings that differ per unit
+(core utilization and aspect ratio) are columns of `syn/pnr/units.txt`.
 
 A unit port carries one side of a path that crosses units, so the SDC gives
 it a fifth of the 2,560 ps period as its maximum input or output delay (512 ps)
@@ -127,9 +127,9 @@ clock about as late as the unit's own registers do. Timing the ports against
 an ideal clock instead made the large units miss hold at their inputs (by up
 to 211.7 ps), because the tree of a large unit reaches its registers some
 hundreds of picoseconds after the clock edge. We therefore time the ports
-against the unit's own tree once it is built. The hook `syn/pnr/port_clock.tcl` runs after clock tree synthesis,
-finds the unit's earliest and latest flip-flop clock pins, and reads the SDC
-again so that each port delay counts from the clock's arrival at one of them
+against the unit's own tree once it is built. The hook
+`syn/pnr/port_clock.tcl` runs after clock tree synthesis, finds the unit's
+earliest and latest flip-flop clock pins, and reads the SDC again so that each port delay counts from the clock's arrival at one of them
 (`-reference_pin`), at each corner. Input hold and output setup count from the
 earliest leaf, input setup and output hold from the latest, so the far
 register may sit anywhere on a tree as wide as the unit's. Before the tree the
@@ -141,10 +141,18 @@ at the fast corner and the latest 647 ps after it at the slow corner.
 
 RAM macros are placed by `syn/pnr/macros.tcl` in columns from the left core
 edge, mirrored so that their pins face the core, with a 30 um channel between
-columns. A column along the right edge, turned to face left, left the router
-with about 900 spacing and short violations between the pin vias and the
-macro's own M4 power straps in the slow path, so every column now stands on
-the left. `syn/pnr/check_layout.py` reads the flow's reports and fails a unit
+columns. Both macro kinds have their signal pins along one edge, just off their
+own M4 power straps, and the router reaches them cleanly only where that edge
+meets the routing tracks in the right way. A column along the right edge,
+turned to face left, left about 900 spacing and short violations at those pins
+in the slow path. In the pool, columns that the macro placer had moved onto its
+own grid still had about 2,600 violations after five router passes, when that
+run was stopped. So the pins of each column stand in one line, a whole
+multiple of 0.576 um (the common pitch of the M3 to M7 tracks) away from the
+pin line of the first slow-path column, which routed clean, and every macro is
+placed there exactly.
+
+`syn/pnr/check_layout.py` reads the flow's reports and fails a unit
 whose synthesized netlist is over 40,000 cells, or that has an unrouted net, a
 router DRC or antenna violation, a negative setup or hold slack at either
 corner (slow for setup, fast for hold, both timed) or an equivalence check
@@ -171,15 +179,16 @@ and macro placement.
 | tcp_tx_arm | | | | | | | | |
 | tcp_tx_status | | | | | | | | |
 | tcp_tx_timer | | | | | | | | |
-| tx_pool | | | | | | | | |
+| tx_pool | 39,730 | 78,127 | 24 | 0 | +175.8 | +35.6 | equal | 27 min |
 | tx_arb | 9,150 | 12,047 | 0 | 0 | +703.2 | +16.2 | equal | 5 min |
 | pcs_rx | 1,868 | 2,383 | 0 | 0 | +1503.7 | +24.0 | equal | 4 min |
 | mac_rx | 1,673 | 2,090 | 0 | 0 | +1268.5 | +26.8 | equal | 4 min |
 | tcp_rx | | | | | | | | |
-| rx_buffer | | | | | | | | |
-| slowpath | | | | | | | | |
+| rx_store | | | | | | | | |
+| rx_window | | | | | | | | |
+| slowpath | 13,333 | 17,155 | 6 | 0 | +589.9 | +15.5 | equal | 5 min |
 | session_table | 20,604 | 40,833 | 0 | 0 | +733.0 | +22.1 | equal | 16 min |
-| regs | 12,823 | 29,546 | 0 | 0 | +1028.3 | +13.0 | equal | 18 min |
+| regs | | | | | | | | |
 
 `make gate` runs one top-level test on the full synthesized netlist of
 `make synth` with the ASAP7 cell models and our macro models, starting from
