@@ -19,6 +19,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 DEFAULT_FOLDERS = ["dv/unit/*", "dv/top"]
+ASSERTION_GATE = ROOT / "dv" / "coverage" / "gft_assertion_gate.sv"
 RUN_TIMEOUT_S = 1800
 BUILD_TIMEOUT_S = 1800
 
@@ -281,7 +282,8 @@ class VerilatorRunner(Runner):
 
     The build always takes --x-initial unique, so one binary serves both the
     runs from zero (the default) and those from random initial state. The
-    bound checkers are built in with their assertions, as in the simulator.
+    bound checkers are built in with their assertions, as in the simulator,
+    and a small module bound to the top starts them at the first reset edge.
     """
 
     def __init__(self, verilator, build, timeout, coverage, build_jobs):
@@ -302,7 +304,10 @@ class VerilatorRunner(Runner):
         work = self.build / folder.relative_to(ROOT) / "verilator"
         shutil.rmtree(work, ignore_errors=True)
         work.mkdir(parents=True)
-        (work / "files.f").write_text("\n".join(files) + "\n")
+        # The assertion gate is bound to the folder's top, which takes rst_n
+        bind = work / "assertion_gate_bind.sv"
+        bind.write_text(f"bind {top} gft_assertion_gate u_assertion_gate (.rst_n(rst_n));\n")
+        (work / "files.f").write_text("\n".join(files + [str(ASSERTION_GATE), str(bind)]) + "\n")
         verilate = [
             self.verilator, "--cc", "--exe", "--vpi", "--public-flat-rw",
             "--prefix", "Vtop", "--top-module", top, "-Mdir", str(work / "obj"), "-o", top,
