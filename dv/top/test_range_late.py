@@ -62,8 +62,11 @@ async def deadline_order(tb, session, template_index, field, delay):
 
 
 async def run_deadlines(dut, speed_25g, phase, name="deadlines", templates=None, cases=DEADLINE_CASES):
+    # only the templates the cases use, so that each run needs no other template rule
+    templates = templates or message_templates()
+    templates = {index: templates[index] for index in sorted({index for index, _ in cases})}
     tb = await range_setup(dut, f"range_late_{name}_{'25g' if speed_25g else '10g'}", speed_25g=speed_25g,
-                           sessions=range(4), templates=templates or message_templates(), tx_phase=phase,
+                           sessions=range(4), templates=templates, tx_phase=phase,
                            rx_phase=(phase + 1) % 5, session_config=lambda s: dict(layout_config(s), quota=64),
                            seed=45 + phase, watchdog=150_000, allow_aborted=True)
     tb.peer.round_trip = 300
@@ -72,6 +75,9 @@ async def run_deadlines(dut, speed_25g, phase, name="deadlines", templates=None,
         header = tb.model.sessions[session].header_length
         for template_index, field in cases:
             template = tb.model.templates[template_index]
+            if template is None:
+                # its refused commit is already an error
+                continue
             lane = template.start_lane(header)
             key = f"{template.length} bytes, lane {lane}"
             results["lanes"][key] = results["lanes"].get(key, 0) + 1

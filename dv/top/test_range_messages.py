@@ -42,6 +42,9 @@ async def run(dut, speed_25g, phase):
     for session, (vlan, timestamps) in enumerate(LAYOUTS):
         header = tb.model.sessions[session].header_length
         for index, template in templates.items():
+            if tb.model.templates[index] is None:
+                # its refused commit is already an error
+                continue
             lanes.add((index, template.start_lane(header)))
             sizes = [size for _, size in template.late]
             # all-ones and zero late values push the compensation sum to both ends
