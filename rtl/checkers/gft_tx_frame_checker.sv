@@ -4,48 +4,51 @@ module gft_tx_frame_checker
 (
     /* verilator lint_off UNUSEDSIGNAL */
     // Struct ports are taken whole; each property reads a few fields
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                gbx_frame_load,
-    input logic                                arb_frame_cmd_valid,
-    input gft_frame_cmd_t                      arb_frame_cmd,
-    input logic                                frame_arb_ready,
-    input logic                                frame_mactx_valid,
-    input gft_preblock_t                       frame_mactx_preblock,
-    input logic                                frame_mactx_start,
-    input logic                                frame_mactx_start_lane4,
-    input logic             [             1:0] mactx_frame_start_ok,
-    input logic                                mactx_frame_end,
-    input gft_frame_end_t                      frame_all_frame_end,
-    input gft_order_event_t                    frame_tcptx_late_miss,
-    input gft_order_event_t                    frame_tcptx_no_commit,
-    input logic             [             2:0] fifo_count,
-    input logic             [             1:0] report_count,
-    input logic                                flush_valid,
-    input logic                                end_now,
-    input logic                                pending_order_valid,
-    input logic                                pending_order_dropped,
-    input logic             [   GFT_TAG_W-1:0] pending_order_tag,
-    input logic                                pending_other_valid,
-    input logic                                current_valid,
-    input gft_frame_kind_e                     current_kind,
-    input logic                                current_bank,
-    input logic                                current_started,
-    input logic                                current_reported,
-    input logic                                current_popped_all,
-    input logic                                current_muted,
-    input logic                                current_overflow,
-    input logic                                current_dropped,
-    input logic                                start_now,
-    input gft_frame_cmd_t                      start_cmd,
-    input logic             [GFT_SESSIONS-1:0] header_image_ready,
-    input logic                                block_push,
-    input logic                                block_push_second,
-    input gft_session_op_t                     sess_frame_op,
-    input logic                                image_writing,
-    input logic                                pool_data_taken,
-    input logic                                fetching_pool,
-    input gft_host_read_t                      frame_slow_host_read
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   gbx_frame_load,
+    input logic                                   arb_frame_cmd_valid,
+    input gft_frame_cmd_t                         arb_frame_cmd,
+    input logic                                   frame_arb_ready,
+    input logic                                   frame_mactx_valid,
+    input gft_preblock_t                          frame_mactx_preblock,
+    input logic                                   frame_mactx_start,
+    input logic                                   frame_mactx_start_lane4,
+    input logic             [                1:0] mactx_frame_start_ok,
+    input logic                                   mactx_frame_end,
+    input gft_frame_end_t                         frame_all_frame_end,
+    input gft_order_event_t                       frame_tcptx_late_miss,
+    input gft_order_event_t                       frame_tcptx_no_commit,
+    input logic                                   head_comp,
+    input logic                                   head_late,
+    input logic             [GFT_LATE_FIELDS-1:0] late_missing,
+    input logic             [                2:0] fifo_count,
+    input logic             [                1:0] report_count,
+    input logic                                   flush_valid,
+    input logic                                   end_now,
+    input logic                                   pending_order_valid,
+    input logic                                   pending_order_dropped,
+    input logic             [      GFT_TAG_W-1:0] pending_order_tag,
+    input logic                                   pending_other_valid,
+    input logic                                   current_valid,
+    input gft_frame_kind_e                        current_kind,
+    input logic                                   current_bank,
+    input logic                                   current_started,
+    input logic                                   current_reported,
+    input logic                                   current_popped_all,
+    input logic                                   current_muted,
+    input logic                                   current_overflow,
+    input logic                                   current_dropped,
+    input logic                                   start_now,
+    input gft_frame_cmd_t                         start_cmd,
+    input logic             [   GFT_SESSIONS-1:0] header_image_ready,
+    input logic                                   block_push,
+    input logic                                   block_push_second,
+    input gft_session_op_t                        sess_frame_op,
+    input logic                                   image_writing,
+    input logic                                   pool_data_taken,
+    input logic                                   fetching_pool,
+    input gft_host_read_t                         frame_slow_host_read
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -74,7 +77,9 @@ module gft_tx_frame_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     arb_frame_cmd_valid && arb_frame_cmd.kind == GFT_FRAME_ORDER
     && (pending_order_dropped || current_dropped)
-    |=> pending_order_valid && pending_order_tag == $past(arb_frame_cmd.tag))
+    |=> pending_order_valid && pending_order_tag == $past(
+      arb_frame_cmd.tag
+  ))
   else $error("gft_tx_frame: order command lost beside a dropped order");
 
   c_order_on_drop :
@@ -186,6 +191,17 @@ module gft_tx_frame_checker
     |-> gbx_frame_load && frame_mactx_valid && frame_mactx_preblock.error)
   else $error("gft_tx_frame: order cause reported without an error block");
 
+  // The compensation value is complete only once every late word is in
+  a_comp_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gbx_frame_load && frame_mactx_valid && head_comp && !frame_mactx_preblock.error
+    && !frame_mactx_preblock.mute |-> late_missing == '0)
+  else $error("gft_tx_frame: compensation bytes sent before every late word arrived");
+
+  c_miss_at_comp :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    frame_tcptx_late_miss.valid && head_comp && !head_late);
+
   // Cover points
   c_lane4_order :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -218,25 +234,29 @@ bind gft_tx_frame gft_tx_frame_checker u_tx_frame_checker (
     .frame_all_frame_end(frame_all_frame_end),
     .frame_tcptx_late_miss(frame_tcptx_late_miss),
     .frame_tcptx_no_commit(frame_tcptx_no_commit),
-    .fifo_count(fifo_count),
-    .report_count(report_count),
-    .flush_valid(flush_valid),
-    .end_now(end_now),
-    .pending_order_valid(pending_order.valid),
-    .pending_order_dropped(order_abort_hit),
-    .pending_order_tag(pending_order.cmd.tag),
-    .pending_other_valid(pending_other_valid),
-    .current_valid(current.valid),
-    .current_kind(current.cmd.kind),
-    .current_bank(current.cmd.bank),
-    .current_started(current_started),
-    .current_reported(current_reported),
-    .current_popped_all(current_popped_all),
-    .current_muted(current_muted),
-    .current_overflow(current_overflow),
-    .current_dropped(drop_current),
-    .start_now(start_now),
-    .start_cmd(start_cmd),
+    .head_comp(!u_control.fifo_empty && u_control.order_on_wire && u_control.head.comp_lane != '0),
+    .head_late(u_control.head.late_lane != '0),
+    .late_missing(u_late.bank_params[u_control.current.cmd.bank].enable
+                  & ~late_received[u_control.current.cmd.bank]),
+    .fifo_count(u_control.fifo_count),
+    .report_count(u_control.report_count),
+    .flush_valid(u_control.flush_valid),
+    .end_now(u_control.end_now),
+    .pending_order_valid(u_control.pending_order.valid),
+    .pending_order_dropped(u_control.order_abort_hit),
+    .pending_order_tag(u_control.pending_order.cmd.tag),
+    .pending_other_valid(u_control.pending_other_valid),
+    .current_valid(u_control.current.valid),
+    .current_kind(u_control.current.cmd.kind),
+    .current_bank(u_control.current.cmd.bank),
+    .current_started(u_control.current_started),
+    .current_reported(u_control.current_reported),
+    .current_popped_all(u_control.current_popped_all),
+    .current_muted(u_control.current_muted),
+    .current_overflow(u_control.current_overflow),
+    .current_dropped(u_control.drop_current),
+    .start_now(u_control.start_now),
+    .start_cmd(u_control.start_cmd),
     .header_image_ready(header_image_ready),
     .block_push(block_push),
     .block_push_second(block_push_second),
