@@ -586,7 +586,8 @@ Tests
        ends ``LINK_FAULT`` and the earlier message must go again as quickly.
        They cut an order of session 1 while a committed order of session 0
        waits behind it: the waiting order must be the first frame after the
-       fault, loaded within 16 cycles of the fall, and reach the peer once.
+       fault, loaded within 16 cycles of the fall (the fault outlasts the cut
+       frame's muted run), and reach the peer once.
        ``rto_expiry`` counts nothing.
      - committed and undecided cuts, waiting committed order
      - DR-06

@@ -148,6 +148,7 @@ async def case_waiting(tb, wire, label):
         after = [f for f in wire.frames if f.start >= last_fault and f.good]
         if after and after[0] is not mine[0]:
             tb.error(f"{label}: the first frame after the fault was {after[0]}, not the waiting order")
+        # The 300 fault sets outlast the cut frame's muted run, so the clear decides the start.
         if mine[0].start < last_fault:
             tb.error(f"{label}: the waiting order went out in cycle {mine[0].start}, with the fault still seen in "
                      f"cycle {last_fault}")
