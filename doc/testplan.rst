@@ -746,8 +746,10 @@ cycles. ``test_fault_hi_ber_25g`` therefore checks the limit and what high BER
 does and ends it with a loss of lock. The clear at full length is the test
 ``fault_hi_ber_25g_clear`` of the same module, which runs only when the
 environment sets GFT_LONG_RUNS=1, so ``make test`` does not run it. It has
-passed once: 1,564,384 cycles in 18 minutes of the simulator on a loaded
-machine (about 1,460 cycles a second). High BER still read set 300 cycles
+passed twice, the second time on the design with the frame builder and MAC
+changes for late fields anywhere and the idle block after an error block:
+1,564,384 cycles in 18 and 23 minutes of the simulator on a loaded machine
+(about 1,140 to 1,460 cycles a second). High BER still read set 300 cycles
 after the declaring window ended and read clear 16 cycles after the clear that
 the specification gives, and the last remote fault set was taken in the cycle
 of that clear.
