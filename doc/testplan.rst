@@ -586,7 +586,8 @@ Tests
        ends ``LINK_FAULT`` and the earlier message must go again as quickly.
        They cut an order of session 1 while a committed order of session 0
        waits behind it: the waiting order must be the first frame after the
-       fault, loaded within 16 cycles of the fall, and reach the peer once.
+       fault, loaded within 16 cycles of the fall (the fault outlasts the cut
+       frame's muted run), and reach the peer once.
        ``rto_expiry`` counts nothing.
      - committed and undecided cuts, waiting committed order
      - DR-06
@@ -745,8 +746,10 @@ cycles. ``test_fault_hi_ber_25g`` therefore checks the limit and what high BER
 does and ends it with a loss of lock. The clear at full length is the test
 ``fault_hi_ber_25g_clear`` of the same module, which runs only when the
 environment sets GFT_LONG_RUNS=1, so ``make test`` does not run it. It has
-passed once: 1,564,384 cycles in 18 minutes of the simulator on a loaded
-machine (about 1,460 cycles a second). High BER still read set 300 cycles
+passed twice, the second time on the design with the frame builder and MAC
+changes for late fields anywhere and the idle block after an error block:
+1,564,384 cycles in 18 and 23 minutes of the simulator on a loaded machine
+(about 1,140 to 1,460 cycles a second). High BER still read set 300 cycles
 after the declaring window ended and read clear 16 cycles after the clear that
 the specification gives, and the last remote fault set was taken in the cycle
 of that clear.
