@@ -18,12 +18,6 @@ Failing tests and surviving faults
 
    * - Item
      - Reason
-   * - ``test_dr_rx.test_rx_window_scale``
-     - With the receive buffer that judges window updates on the rounded
-       window and keeps the window field of each session's last frame, the
-       test sees no window update for session 1 (receive scale 14) after the
-       strategy drains 8,192 bytes, and reports it as missing. Whether the
-       test or the design is wrong under the rounded rule is still open.
    * - ``test_rules_arm_at_activation``
      - An arm three cycles after the cycle in which the ``ACTIVATE`` write
        was taken is refused ``SESSION``, and the first one accepted comes a

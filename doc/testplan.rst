@@ -897,11 +897,6 @@ the reading given here.
      - Within ``RETRANS_BOUND`` + 200 cycles, and within 20 cycles, of the
        first ``STATUS`` read that shows the fault clear, on an otherwise
        idle line.
-   * - The window of a duplicate ACK when the strategy took bytes since the
-       last ACK without reaching the update threshold.
-     - The current window, which a peer after RFC 5681 does not count as a
-       duplicate. The duplicate-ACK tests first make the engine send a
-       delayed ACK carrying the drained window.
    * - When a session command "completes within 64 cycles of its write".
      - A read of ``SESSION_CMD_STATUS`` asked more than 64 cycles after the
        write response must show busy clear.

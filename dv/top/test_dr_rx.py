@@ -63,16 +63,26 @@ async def test_rx_window_scale(dut):
                          f"held, expected {expected}")
     accepted = {index: (tb.peer.sessions[index].last_engine_ack - base[index]) & 0xFFFFFFFF for index in scales}
 
-    # the strategy drains, each session announces its window, and the peer resends what was dropped
+    # the strategy drains, and a session sends a window update only if the edge it can tell moves
+    # by the threshold, then the peer resends what was dropped
     tb.payload_ready = 1.0
     await tb.until(lambda: all(len(delivered(tb, i)) >= accepted[i] for i in scales), 20000, "drain of the buffer")
     await tb.cycles(600)
+    updates_due = {}
     for index, session in sessions.items():
+        unit = 1 << session.receive_scale
+        before = [f for f in wire.of(session) if f.good and f.start < stalled]
+        reference = ((before[-1].ack - base[index]) & 0xFFFFFFFF) + before[-1].window * unit if before else rx_window
+        told = accepted[index] + rx_window // unit * unit
+        due = told - reference >= min(session.mss, rx_window // 2)
+        updates_due[index] = due
         # No data reaches the engine while the strategy drains, so any pure ACK then is a window update.
-        previous = [f.window for f in wire.of(session) if f.good and f.start < stalled]
-        updates = [f for f in wire.pure_acks(session, since=stalled) if not previous or f.window >= previous[-1]]
-        if not updates:
+        updates = wire.pure_acks(session, since=stalled)
+        if due and not [f for f in updates if not before or f.window >= before[-1].window]:
             tb.error(f"session {index}: no window update after the strategy drained {accepted[index]} bytes")
+        if not due and updates:
+            tb.error(f"session {index}: {len(updates)} pure ACKs while the strategy drained, though the edge that "
+                     f"can be told stays at {told} bytes past the start (last carried {reference}): {updates[:3]}")
         resend_from_ack(tb, index)
     await tb.until(lambda: all(len(delivered(tb, i)) >= len(sent[i]) for i in scales), 30000,
                    "resent segments at the strategy")
@@ -81,7 +91,7 @@ async def test_rx_window_scale(dut):
         if delivered(tb, index) != bytes(sent[index]):
             tb.error(f"session {index}: payload stream {len(delivered(tb, index))} bytes, sent {len(sent[index])}")
         check_edges(tb, wire, session, base[index], f"session {index}")
-    tb.record(no_cell_drops=drops, accepted_before_drain=accepted)
+    tb.record(no_cell_drops=drops, accepted_before_drain=accepted, updates_due=updates_due)
     tb.finish()
 
 

@@ -77,10 +77,10 @@ step and their versions are in [tools/README.rst](tools/README.rst).
 | Arm to start block taken, idle line, 25G | 3 cycles | 2 cycles | `make test` (`test_latency`) |
 | Arm to start block, 10G, after the first slot at or after the arm | 3 cycles | 3 cycles at most, all five phases | `make test` (`test_latency`) |
 | Late word to its block on the interface | 2 cycles | 2 cycles, both speeds | `make test` (`test_latency`) |
-| Line fill, 32 sessions of 128-byte orders, 10 µs round trip, 25G | 95% | 98.97%, no retransmission | `make test` (`test_throughput`) |
-| Random run of 5,000 arms, 30% aborts, 25G | no accepted aborted frame, no gap or duplicate | 5,000 accepted over 32 sessions, none refused, 1,500 given an abort, 3,603 committed, no aborted frame accepted by the peer, no gap or duplicate, tshark clean, pool back to 512 cells | `make test` (`test_random`) |
-| Random run of 1,000 arms, 30% aborts, 10G | as at 25G | 1,000 accepted, none refused, 727 committed, no aborted frame accepted, no gap or duplicate | `make test` (`test_random_10g`) |
-| Random runs with link faults, slips, high BER, drains, freezes and removes | as above, every outcome | 25G: 1,500 accepted, 1,058 committed, every outcome seen; 10G: 400 accepted, 269 committed; cut committed frames reach the peer once, pool back to 512 cells | `make test` (`test_random_faults`, `test_random_faults_10g`) |
+| Line fill, 32 sessions of 128-byte orders, 10 µs round trip, 25G | 95% | 98.97%, no retransmission, orders on all 32 sessions | `make test` (`test_throughput`) |
+| Random run of 5,000 arms, 30% aborts, 25G | no accepted aborted frame, no gap or duplicate | 5,000 accepted over 32 sessions, none refused, 1,500 given an abort, 3,603 committed, 1,018 arms in or up to two cycles after an abort cycle, no aborted frame accepted by the peer, no gap or duplicate, tshark clean, pool back to 512 cells | `make test` (`test_random`) |
+| Random run of 1,000 arms, 30% aborts, 10G | as at 25G | 1,000 accepted, none refused, 717 committed, no aborted frame accepted, no gap or duplicate | `make test` (`test_random_10g`) |
+| Random runs with link faults, slips, high BER, drains, freezes and removes | as above, every outcome | 25G: 1,500 accepted, 1,052 committed, every outcome seen; 10G: 400 accepted, 274 committed; cut committed frames reach the peer once, pool back to 512 cells | `make test` (`test_random_faults`, `test_random_faults_10g`) |
 | Longest ACK wait while orders fill the line and the peer sends data on every session | `ACK_BOUND` plus one frame | 297 cycles at 25G and 338 at 10G with `ACK_BOUND` 256, none late | `make test` (`test_range_ack_bound`) |
 | Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns | 0 ps | +405.9 ps, 0 failing endpoints, 288,119 cells (built for speed) | `make synth` |
 | Line and branch coverage, checkers and RAM models excluded | 90% each | 98.6% of lines, 98.6% of branches, 92 of 93 cover points, top level also from three random initial states | `make coverage` |
