@@ -657,7 +657,9 @@ Tests
        they fill the line, while host frames of 60, 200, 600 and 1,500 bytes
        arrive with ``HOST_BOUND`` 256. Each must start within
        ``HOST_BOUND`` plus one order frame (27 cycles) plus 32 cycles of the
-       cycle its last word was taken, and go out once. Arm replies are not
+       cycle its last word was taken, and go out once. While each waits,
+       ``HOST_LEVEL`` 27:16 reads its length, and 0 once all are sent. Arm
+       replies are not
        judged, because a host frame that goes ahead moves the start of a
        waiting order.
      - host frame past its bound under full order load

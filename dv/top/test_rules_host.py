@@ -158,6 +158,7 @@ async def test_rules_host_bound(dut):
     tb.reply_override = {rm.ACCEPT, rm.BUSY}
     frames = [host_frame(tb, length, 50 + length) for length in (60, 200, 600, 1500)]
     complete = {}
+    level = {}
     session = 0
     start = tb.cycle
     sent = 0
@@ -168,6 +169,8 @@ async def test_rules_host_bound(dut):
             sent += 1
         if tb.host_tx_words is None and not tb.host_tx_queue and sent and sent - 1 not in complete:
             complete[sent - 1] = tb.cycle
+            # The frame waits for its bound, so HOST_LEVEL still holds all of it.
+            level[sent - 1] = (await tb.read(rm.HOST_LEVEL) >> 16) & 0xFFF
         order = tb.arm(session, 0)
         tb.commit(order, at=order.arm_cycle + 2)
         session = (session + 1) % ORDER_SESSIONS
@@ -185,6 +188,8 @@ async def test_rules_host_bound(dut):
                      f"on the wire {len(seen)} times")
             continue
         waits[len(frame)] = seen[0].start_cycle - complete[number]
+        if level.get(number) != len(frame):
+            tb.error(f"HOST_LEVEL 27:16 read {level.get(number)} while a {len(frame)}-byte host frame waited")
         if len(seen) != 1:
             tb.error(f"host frame of {len(frame)} bytes went out {len(seen)} times")
     orders = [f for f in tb.tx_frames if f.status == "good" and len(f.frame) == 14 + 20 + 20 + 128]
@@ -193,7 +198,10 @@ async def test_rules_host_bound(dut):
         if wait > limit:
             tb.error(f"host frame of {length} bytes started {wait} cycles after it was complete, "
                      f"limit HOST_BOUND + one order frame + 32 = {limit}")
-    tb.record(host_waits=waits, limit=limit, order_frames=len(orders))
+    after = (await tb.read(rm.HOST_LEVEL) >> 16) & 0xFFF
+    if after:
+        tb.error(f"HOST_LEVEL 27:16 reads {after} once every host frame was sent")
+    tb.record(host_waits=waits, limit=limit, order_frames=len(orders), host_level_waiting=level)
     if len(orders) < 200:
         tb.error(f"only {len(orders)} order frames, so the orders did not fill the line")
     tb.check_streams()
