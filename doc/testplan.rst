@@ -659,9 +659,8 @@ Tests
        ``HOST_BOUND`` plus one order frame (27 cycles) plus 32 cycles of the
        cycle its last word was taken, and go out once. While each waits,
        ``HOST_LEVEL`` 27:16 reads its length, and 0 once all are sent. Arm
-       replies are not
-       judged, because a host frame that goes ahead moves the start of a
-       waiting order.
+       replies are not judged, because a host frame that goes ahead moves
+       the start of a waiting order.
      - host frame past its bound under full order load
      -
    * - ``test_rules_regs``
