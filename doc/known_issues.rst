@@ -18,11 +18,6 @@ Failing tests and surviving faults
 
    * - Item
      - Reason
-   * - ``test_rules_arm_at_activation``
-     - An arm three cycles after the cycle in which the ``ACTIVATE`` write
-       was taken is refused ``SESSION``, and the first one accepted comes a
-       cycle later. The specification has the write take effect in the cycle
-       after the handshake and refuses arms only in that cycle and the next.
    * - ``test_link_after_abort_host_25g``
      - At 25G a host frame that waits behind an order frame starts in lane 4
        of the third block after the frame's terminate or error block, where

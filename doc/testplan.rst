@@ -669,11 +669,13 @@ Tests
        out with the TTL written to ``IP_TTL``. Session command codes 0, 6 and 7
        and an activate of an ACTIVE session are refused without busy and change
        nothing. Nine descriptors that break one rule each (length 31 and 513,
-       fields of 0 and 9 bytes, a field past the end, overlapping fields,
-       compensation field inside, before the last field or past the end) are
-       refused, leave the template invalid and the sum in ``TMPL_STATUS``
-       unchanged. Four at the edges of the rules are taken and their orders go
-       out. After an invalidate an arm is refused ``TEMPLATE``. A message over
+       fields of 0 and 9 bytes, a field past the end, overlapping fields, a
+       compensation field inside a field, over a field's first byte or past
+       the end) are refused, leave the template invalid and the sum in
+       ``TMPL_STATUS`` unchanged. Six at the edges of the rules (32 and 512
+       bytes, the compensation field right after a field and before all
+       fields, no late field, a field on the last byte) are taken and their
+       orders go out. After an invalidate an arm is refused ``TEMPLATE``. A message over
        the session MSS is refused ``MSS`` and a second message over a quota of
        one cell ``QUOTA``. Then 21 addresses not in the map read zero after a
        write of all ones, and writes to 11 read-only registers are ignored.
@@ -869,8 +871,8 @@ the reading given here.
        receive scale.
    * - A ``DRAIN`` or ``FREEZE`` that takes effect in the cycle of an
        order's commit point.
-     - Either outcome is taken. The engine sends the order
-       (``test_rules_teardown_at_commit``).
+     - Either outcome is taken. The engine aborts the order with outcome
+       ``SESSION`` (``test_rules_teardown_at_commit``).
    * - A stray commit and abort in one cycle.
      - ``stray_command`` may count them as one event or two.
    * - When a retransmission whose message was acknowledged "ends", freeing

@@ -29,7 +29,7 @@ BAD_TEMPLATES = [
     ("field past the end", Template(body(64), [(60, 8)], 10, 0)),
     ("fields overlap", Template(body(64), [(2, 4), (5, 2)], 20, 0)),
     ("compensation inside the last field", Template(body(64), [(2, 4), (20, 4)], 22, 0)),
-    ("compensation before the last field", Template(body(64), [(2, 4), (20, 4)], 10, 0)),
+    ("compensation over a field's first byte", Template(body(64), [(2, 4), (20, 4)], 19, 0)),
     ("compensation past the end", Template(body(64), [(2, 4)], 63, 0)),
 ]
 
@@ -39,11 +39,19 @@ EDGE_TEMPLATES = [
     ("length 512, four fields", Template(body(512, 2), [(0, 1), (1, 8), (9, 8), (500, 8)], 508, 0x0202)),
     ("compensation right after the field", Template(body(64, 3), [(10, 4)], 14, 0x0303)),
     ("no late field", Template(body(48, 4), [], 0, 0x0404)),
+    ("compensation before the fields", Template(body(64, 5), [(10, 4), (30, 4)], 2, 0x0505)),
+    ("field on the last byte", Template(body(64, 6), [(56, 8)], 40, 0x0606)),
 ]
 
 
 async def commit_descriptor(tb, index, template):
-    """Write only the descriptor of a template and commit it; return TMPL_STATUS."""
+    """Write a template's lines (up to 512 bytes) and descriptor and commit it; return TMPL_STATUS."""
+    message = template.message[:512].ljust(32 * -(-min(template.length, 512) // 32), b"\0")
+    for line in range(len(message) // 32):
+        for k in range(8):
+            await tb.write(rm.tmpl_line(k), int.from_bytes(message[32 * line + 4 * k:32 * line + 4 * k + 4], "little"))
+        await tb.write(rm.TMPL_CMD, rm.TMPL_WRITE_LINE | index << 4 | line << 8)
+        await tb.command_wait(rm.TMPL_STATUS)
     await tb.write(rm.TMPL_LENGTH, template.length)
     await tb.write(rm.TMPL_LATE_EN, (1 << len(template.late)) - 1)
     for field in range(4):

@@ -20,13 +20,12 @@ async def case(tb, index, op, name, state, offset, results):
     commit = t + COMMIT_AFTER_ARM
     tb.commit(order, at=commit)
     write = ExactWrite(tb, rm.SESSION_CMD, op | index << 8, commit - offset - 1)
+    # The done can come before the write's response shows the handshake cycle, so the
+    # outcome is judged here rather than by the testbench.
+    order.also_allowed = {rm.OUT_SESSION}
     await tb.until(lambda: write.response is not None, 200, f"{name} write response")
     effect = write.handshake + 1
     offset = commit - effect
-    if offset > 0:
-        order.forced_outcome = rm.OUT_SESSION
-    elif offset == 0:
-        order.also_allowed = {rm.OUT_SESSION}
     tb.model.sessions[index].state = state
     if await wait_reply(tb, order) != rm.ACCEPT:
         tb.error(f"{name} {offset:+d}: arm refused {rm.REPLY_NAMES[order.reply]}")
@@ -36,6 +35,8 @@ async def case(tb, index, op, name, state, offset, results):
     label = f"{name}, commit point {offset:+d}"
     results[label] = {"outcome": rm.outcome_name(outcome), "frame": order.frame.status,
                       "done_after_command": order.done_cycle - effect}
+    if offset < 0 and outcome != rm.COMMITTED or offset > 0 and outcome != rm.OUT_SESSION:
+        tb.error(f"{label}: outcome {rm.outcome_name(outcome)}")
     if outcome == rm.OUT_SESSION:
         if order.frame.status != "aborted":
             tb.error(f"{label}: order ended SESSION but its frame ended {order.frame.status}")
