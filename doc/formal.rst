@@ -20,7 +20,7 @@ The script runs each task of each ``.sby`` file in parallel, prints one line
 per task and ``N passed, N failed`` last, and exits non-zero unless every
 task reports PASS. A time-out, an error or an undecided proof counts as a
 failure. The frame tasks are limited to five minutes and the pool tasks to
-ten.
+fifteen, which leaves room for a loaded machine.
 
 Frame termination
 -----------------
@@ -88,13 +88,10 @@ proof covers 25G, 10G and any other request pattern.
        allowed, and while it is a terminate block the MAC is between frames.
 
 The ``prove`` task proves all of them by k-induction at depth 4, so the result
-is unbounded in time. The two look-ahead properties were also run against
-the MAC as it was before it stopped sending an error block for a frame
-aborted on its start pre-block: a bounded run of 10 cycles fails
-``a_no_error_after_term`` at step 6, as it should. The ``cover`` task runs with ``MAX_BLOCKS`` = 8, so that
+is unbounded in time. The ``cover`` task runs with ``MAX_BLOCKS`` = 8, so that
 the longest allowed frame (a terminate in the eighth block after the start) is
-reached within a few cycles, and shows that it and an error block inside a
-frame are both reachable.
+reached within a few cycles, and shows that it, an error block inside a
+frame and a start block two blocks after an error block are all reachable.
 
 What it leaves out: the frame builder itself, the CRC and FCS values, the data
 bytes, the inter-frame gap rule and the content of ordered sets. The MAC and
@@ -181,29 +178,34 @@ so its macro is cut out and its read data is free.
        from 0 at the head to the tail, and the table read and decision in
        flight belong to the head of their session.
 
-The proof has three tasks. The ``free_side`` task cuts the session lists off
+The proof has five tasks. The ``free_side`` task cuts the session lists off
 at the reclaimer's outputs and lets the reclaimer return any cells that
 ``a_reclaim_listed`` allows. It proves every property above except the
 list-side ones by k-induction, so the free list, the prefetch queue, the
 reservation, the listed cells and the return queue together never lose or
 duplicate a cell, and no write lands in a cell that its writer does not own,
-with no bound on time. The ``whole`` task runs the whole pool, session lists
-included, and checks every property, ``a_reclaim_listed`` and the list-side
-invariants among them, as a bounded check of 15 cycles from reset. It leaves
-the reclaimer's ``covered`` decision free, so the check holds whatever
-``snd_una`` does. The ``cover`` task shows that a reclaim (first reached 14
-cycles after reset) and the release of a four-cell reservation are reachable.
+with no bound on time.
 
-The list side is the part that stays bounded. The harness states the
-invariants that should make it inductive (``a_lists``, ``a_messages``,
-``a_table_read``), and they hold in the ``whole`` task. With the free side cut
-off and its guarantees assumed, a k-induction of the list side at depth 1 did
-not finish within 15 minutes with bitwuzla or with boolector, and PDR (abc
-pdr) did not converge either, so it is not part of ``make formal``. The sweep
-takes the first nine cycles, so 15 cycles reach the first reclaim (cycle 14),
-but not its cells' return to the free list or a reclaimed cell being reserved
-again. A 16-cycle run was stopped after five minutes in its last step, which
-would not fit the ten-minute limit on a loaded machine.
+The ``whole_small`` task runs the whole pool, session lists included, at
+``NUM_CELLS`` = 4 and proves every property, ``a_reclaim_listed`` and the
+list-side invariants among them, by k-induction at depth 1. It leaves the
+reclaimer's ``covered`` decision free, so the proof holds whatever
+``snd_una`` does. This is the unbounded proof of the lists: messages leave a
+list whole and in the order they were committed, their cells go back to the
+free list and are reserved again, and no cell is lost or duplicated on the
+way. Four cells still hold two sessions with lists of up to four messages,
+a message of four cells and the prefetch queue's refill from the free list.
+
+The ``whole`` task runs the same harness at 8 cells as a bounded check of 15
+cycles from reset. The sweep takes the first nine cycles, so 15 cycles reach
+the first reclaim (cycle 14) but not its cells' return to the free list. The
+k-induction of ``whole_small`` at 8 cells (depth 1, bitwuzla) was run once
+outside ``make formal`` and did not finish within 60 minutes on the shared
+machine, so at 8 cells the lists stay bounded.
+
+The ``cover`` task (8 cells) and the ``cover_small`` task (4 cells) show that
+a reclaim, the release of a four-cell reservation and a new reservation of a
+reclaimed cell (``c_reuse``) are reachable, so the proofs are not vacuous.
 
 What it leaves out: the rule that only covered and written messages are
 reclaimed, retransmission locks and the data in the cells.
@@ -224,35 +226,54 @@ Results
      - smtbmc, yices
      - proved (k-induction)
      - 4
-     - 6 s
+     - 90 s
    * - ``frame_termination_cover``
      - smtbmc, yices
-     - both covers reached
+     - all three covers reached
      - 16
-     - 12 s
+     - 141 s
    * - ``tx_pool_free_side``
      - smtbmc, bitwuzla
      - proved (k-induction)
      - 2
-     - 62 s
+     - 576 s
    * - ``tx_pool_whole``
      - smtbmc, bitwuzla
-     - no failure (bounded)
+     - time-out at 600 s (bounded)
      - 15 cycles
-     - 240 s
+     - 605 s
+   * - ``tx_pool_whole_small``
+     - smtbmc, bitwuzla
+     - proved (k-induction)
+     - 1
+     - 153 s
    * - ``tx_pool_cover``
      - smtbmc, yices
-     - both covers reached (cycles 11 and 14)
-     - 15
-     - 51 s
+     - all three covers reached (cycles 11, 14 and 16)
+     - 17
+     - 226 s
+   * - ``tx_pool_cover_small``
+     - smtbmc, yices
+     - all three covers reached (cycles 7, 10 and 12)
+     - 14
+     - 65 s
 
 The times are wall-clock times of one run of ``make formal`` with
-``FORMAL_JOBS=5`` on an 8-core machine shared with other jobs, which took 4
-minutes in all. They vary with the load: in an earlier run on a busier machine
-``tx_pool_free_side`` took 432 s. The pool harness was also run against a copy
-of the pool whose write check ignores the tag: the ``free_side`` induction
-failed on ``a_write_owner``, as it should. The frame harness was not run
-against a faulty copy this time.
+``FORMAL_JOBS=2`` on an 8-core machine that other jobs kept at a load of
+about 20, so they are two to three times those of a quiet machine (an
+earlier run with ``FORMAL_JOBS=5`` took 6 s for the frame proof, 62 s for
+``tx_pool_free_side`` and 240 s for ``tx_pool_whole``). In that run
+``tx_pool_whole`` reached its last cycle but hit the ten minutes that the
+pool tasks had then, so the limit is now fifteen minutes. Run alone with the
+new limit, on the same loaded machine, it passed in 710 s.
+
+Three faulty copies were also run. A copy of the pool whose write check
+ignores the tag fails the ``free_side`` induction on ``a_write_owner``. A copy
+of the session lists whose head stays put when a message that is not the
+last one is reclaimed fails ``a_lists`` at cycle 10 of a bounded run at 4
+cells. The MAC from before it stopped sending an error block for a frame
+aborted on its start pre-block fails ``a_no_error_after_term`` at cycle 6 of
+a bounded run of the frame harness.
 
 Simulation counterparts
 -----------------------
@@ -273,6 +294,10 @@ it is checked in every simulation, the top-level tests included.
    * - ``a_block_sequence``
      - ``gft_pcs_tx_checker``
      - ``a_frame_content``, ``a_between_frames``
+   * - ``a_no_start_after_error``, ``a_no_error_after_term``
+     - ``gft_pcs_tx_checker``, ``gft_mac_tx_checker``
+     - the same names, on the coded block at each request and on the MAC's
+       word and start bypass
    * - ``a_block_holds``
      - ``gft_pcs_tx_checker``
      - ``a_block_holds``

@@ -319,3 +319,11 @@ the rows of those two units on the merged RTL: M33 was killed by
 ``test_tx_pool.random_traffic_512``, the other four rows were killed again and
 M20 survived as before. The whole table runs in CI with ``make mutants``, and
 the README gives the figures of the last run.
+
+Later, logic moved unchanged out of three files into new child modules, so
+four rows now point at the new files (a moved line is not a new draw): M12
+and M31 at ``gft_tx_frame_control.sv``, M17 at ``gft_tcp_tx_status.sv`` and
+M22 at ``gft_rx_store.sv``. The line numbers of the rows whose lines moved
+within their file were brought up to date as well. ``python3
+dv/mutants/run.py --jobs 2`` on that RTL killed 29 rows and M20 survived as
+before, so every row is killed or proved equivalent. It took 561 s.

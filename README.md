@@ -85,7 +85,7 @@ step and their versions are in [tools/README.rst](tools/README.rst).
 | Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns | 0 ps | +405.9 ps, 0 failing endpoints, 288,119 cells (built for speed) | `make synth` |
 | Line and branch coverage, checkers and RAM models excluded | 90% each | 98.6% of lines, 98.6% of branches, 92 of 93 cover points, top level also from three random initial states | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 equivalent, none waived | `make mutants` |
-| Formal proofs | pass | 5 of 5 tasks (pool free side by induction, whole pool bounded at 15 cycles) | `make formal` |
+| Formal proofs | pass | 6 of 7 tasks on a loaded machine: frame rules and pool free side by induction, whole pool by induction at 4 cells; the whole pool at 8 cells, bounded at 15 cycles, hit the old 600 s limit and passed alone in 710 s under the new 900 s limit | `make formal` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
 | Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 7 of 22 units run on the final RTL with the current constraints, all 7 meet every check; see Layout | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed, control outputs known from reset | `make gate` |
@@ -93,7 +93,8 @@ step and their versions are in [tools/README.rst](tools/README.rst).
 `make test` runs 246 tests: 170 in the 14 unit folders and 76 in the 45
 top-level modules. In the last run 245 passed and one failed, a known issue
 (`test_range_rx_scale14_drained`). `make coverage` runs the same tests under
-Verilator, the top level again from three random initial states. The last
+Verilator with the assertions on, every unit folder again from one random
+initial state and the top level from three. The last
 `.ci/run` on a clean clone took 25 minutes on eight cores.
 
 ## Status
@@ -103,7 +104,8 @@ the latency, throughput and random-run targets are met, but the release flow
 is not clean: the retransmit pool has no layout of its final form, the slow
 path leaves router violations, and two large units miss hold (and one setup)
 at their ports under the unit constraints. A late field cannot end on the
-last message byte, and the pool's list-side proof is bounded. No known issue
+last message byte, and the pool's list-side proof is unbounded only at 4
+cells, bounded at 8. No known issue
 is a data corruption or a hang. [doc/known_issues.rst](doc/known_issues.rst)
 lists every failing test, missed target, missing feature and known weakness.
 
