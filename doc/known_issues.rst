@@ -53,12 +53,12 @@ Targets and checks not met or not run
        14 minutes, so its result is unknown. A test with the same checks at
        5,000 µs runs every time and passes.
    * - Pool proof, list side
-     - The pool's session lists are checked formally only to 15 cycles from
-       reset (``whole`` task of ``make formal``), which reaches the first
-       reclaim but not a reclaimed cell being reserved again. The free side
-       is proved by induction with the lists' guarantee assumed. The harness
-       states the list-side invariants, but their k-induction did not finish
-       within 15 minutes.
+     - The pool's session lists are proved by k-induction at 4 cells
+       (``whole_small`` task of ``make formal``). At 8 cells, the size of the
+       free-side proof, they are checked only to 15 cycles from reset
+       (``whole`` task), which reaches the first reclaim but not a reclaimed
+       cell being reserved again. The same k-induction at 8 cells did not
+       finish within 60 minutes, far past the time ``make formal`` allows.
    * - Frame proof without the builder
      - The frame-termination proof covers the MAC and PCS with free
        pre-blocks. The frame builder has no maximum-frame parameter, so it is
@@ -109,12 +109,3 @@ Features not built and weaknesses
        length sets it. The engine sets it for a frame for the host dropped
        at the FIFO and not for ``host_tx_drop``. test_rules_host checks the
        first and records the second.
-   * - Assertions in the coverage runs
-     - The Verilator builds of ``make coverage`` leave assertions out,
-       because Verilator 5.052 fails ``a_snd_nxt_moves`` and
-       ``a_snd_nxt_step`` in every cycle on every session while the
-       simulator passes them. The runs from random initial state are
-       therefore judged by the testbench checks alone.
-   * - Random initial state of the units
-     - Only the top-level tests run from random initial state. The unit
-       tests start from zero.

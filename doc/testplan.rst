@@ -929,11 +929,18 @@ and goes into the known issues. The report writes the
 missed lines and branches to ``build/coverage/missed.txt`` and the annotated
 sources to ``build/coverage/annotated``.
 
-The Verilator builds leave assertions out (``--no-assert``). Verilator 5.052
-fails ``a_snd_nxt_moves`` and ``a_snd_nxt_step`` of the transmit checker in
-every cycle and on every session, also on sessions that never send, while the
-simulator passes them. The checkers run in every simulator run of
-``make test``.
+The Verilator builds keep the assertions of the bound checkers
+(``--assert``), so every coverage run is also judged by them. A small module,
+``dv/coverage/gft_assertion_gate.sv``, is bound to the top of each build and
+holds the assertions off until the first reset ends. Before that every flop
+holds its start value, which is random in the runs below, and cocotb's first
+clock edge at time zero would otherwise sample it while ``rst_n`` still holds
+its own random start value. Note that this leaves the first reset itself
+unchecked in these runs. Later resets and every simulator run of
+``make test`` are checked throughout. Note that Verilator 5.052 takes ``$past`` and
+``$stable`` of a net declared inside a generate loop out of step (from the
+second iteration on) and cannot take them of an unpacked array element at
+all, so checkers keep sampled values in flops or in packed copies.
 
 Results
 ~~~~~~~
@@ -1055,15 +1062,31 @@ orders and hit the point in its own run (35 to 37 order frames on each of the
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~
 
-``make coverage`` also runs every top-level test module from random two-state
-values of every flop and RAM bit, on seeds 1, 2 and 3
+``make coverage`` also runs every test module again from random two-state
+values of every flop and RAM bit: the unit folders on seed 1
+(``UNIT_RANDOM_STATE_SEEDS``) and the top level on seeds 1, 2 and 3
 (``RANDOM_STATE_SEEDS``). The builds take ``--x-initial unique`` and
 ``--x-assign unique``, and these runs add ``+verilator+rand+reset+2`` and
 ``+verilator+seed+N``. The tests are the same as from zero, so reset must
-bring the engine to its specified state from any start: idle outputs in
-reset, register reset values, the pool's free list and the cleared session
-and template tables. The unit tests run from zero only.
+bring each unit and the engine to its specified state from any start: idle
+outputs in reset, register reset values, the pool's free list and the
+cleared session and template tables. A test that passes from zero and fails
+from random state points at a control flop without reset or a RAM read before
+its initialization sweep.
 
-In the last run 225 of these 228 test runs passed. The three that failed
-are the known failure ``test_range_rx_scale14_drained``, which fails the same
-way from zero, so no flop or RAM bit was found that reset leaves to chance.
+The coverage figures above and the 228 top-level runs from random state of
+the same run were made with the assertions left out of the Verilator
+builds. In that run 225 of the 228 passed. The three that failed are the
+known failure ``test_range_rx_scale14_drained``, which fails the same way
+from zero.
+
+With the assertions on, the unit folders were run with the settings of
+``make coverage`` (``dv/run_tests.py --verilator verilator --coverage
+--jobs 2 --random-state 1 "dv/unit/*"``). All 180 unit tests passed from zero
+and all 180 again from random state, so no unit flop or RAM bit was found
+that reset leaves to chance. At the top level, 22 modules passed from zero
+with the assertions on before the run was stopped, and six modules whose
+runs from random state had tripped checkers at time zero (``test_abort``,
+``test_back_to_back`` and four corner-case modules) pass on seeds 1 and 2
+with the assertion gate. The whole of ``make coverage`` with the assertions
+on has not been run to its end yet.

@@ -283,7 +283,7 @@ class VerilatorRunner(Runner):
     The build always takes --x-initial unique, so one binary serves both the
     runs from zero (the default) and those from random initial state. The
     bound checkers are built in with their assertions, as in the simulator,
-    and a small module bound to the top starts them at the first reset edge.
+    and a small module bound to the top starts them when the first reset ends.
     """
 
     def __init__(self, verilator, build, timeout, coverage, build_jobs):

@@ -3,19 +3,18 @@ module gft_assertion_gate (
     input logic rst_n
 );
 
-  // Before the first reset edge every flop holds its random start value, and
-  // a clock edge at time zero would sample it with rst_n still high. So the
-  // assertions start at the first edge of the reset, either way.
+  // Before the first reset every flop holds its random start value, and the
+  // testbench's first clock edge at time zero would sample it while rst_n
+  // still holds its own start value. So the assertions start when the first
+  // reset ends.
   initial begin
     $assertoff;
   end
 
-  always @(negedge rst_n) begin
-    $asserton;
-  end
-
   always @(posedge rst_n) begin
-    $asserton;
+    if ($time > 0) begin
+      $asserton;
+    end
   end
 
 endmodule
