@@ -591,7 +591,11 @@ size of 1 to 8 bytes. Fields do not overlap. The compensation field is two
 bytes at any offset inside the message that no late field overlaps. It may lie
 before, between or after the late fields and share a block with any of them,
 and a late field may end on the last byte of the message. Where it lies sets
-the deadline of every late field (`Late fields`_).
+the deadline of every late field (`Late fields`_). The usual place is the
+message trailer, after the last late field or in the block of the last one,
+where every field keeps the deadline of its own block. A compensation field in
+an earlier block than a late field pulls that field's deadline forward to the
+compensation block, so the strategy has less time for its word.
 
 When a template is committed, the engine computes its template sum: the 16-bit
 one's complement sum of the message as big-endian 16-bit words from payload
