@@ -8,7 +8,9 @@ covers it. Rows DR-15 to DR-19 come from a second reading of the plan, and
 rows DR-20 and DR-21 from the arm-pipeline model (doc/models.rst). Rows DR-22
 to DR-29 are faults that later work found with tests, proofs and reading while
 the receive PCS, the arm decision and the pool writes were redesigned. They
-were not found by a separate review of those changes. Top-level tests are in
+were not found by a separate review of those changes. Row DR-30 comes from a
+review of the changed receive-window rules of the specification by a reviewer
+who had no part in writing them. Top-level tests are in
 ``dv/top``, unit tests in ``dv/unit``.
 
 .. list-table::
@@ -237,3 +239,18 @@ were not found by a separate review of those changes. Top-level tests are in
        the same edge.
      - ``test_lock_loss_during_high_ber`` (``dv/unit/pcs_rx``),
        ``test_random_faults_10g``
+   * - DR-30
+     - At receive scale 13 with ``RX_WINDOW`` 8192, a segment of 100 bytes
+       arrives while the strategy stalls and a pure ACK carries a window
+       field of 0. Its right edge lies 8,092 bytes left of the activation's,
+       and the reference only moved right, so once the strategy took the
+       bytes the edge was only 100 beyond the reference. No window update
+       became due, and the peer would sit at a zero window until its own
+       persist probe. The same held at scale 14 with ``RX_WINDOW`` 16384.
+     - medium
+     - The reference is the edge carried by the last frame, which can move it
+       left. Only while an update waits for its frame does a frame carrying
+       an edge a whole scale unit or more left of the update's edge leave it.
+     - ``test_window_update_rounded_left``,
+       ``test_window_update_rounded_left_scale14``,
+       ``test_window_update_rounded_left_scale0`` (``dv/unit/rx_buffer``)

@@ -798,10 +798,16 @@ the session's last frame whose terminate block was loaded (ACK number plus the
 window field shifted left by the receive scale). Until the session's first
 frame ends, that reference is ``STG_RCV_NXT`` plus ``RX_WINDOW`` rounded down
 the same way, as of the activation. A frame that ends in an error block does
-not move the reference. When an update becomes due, the rounded right edge of
-that moment becomes the reference, so the words taken while it waits for its
-frame do not make a second update due. The reference only moves right, so a
-frame built before that moment and ending after it leaves it. The update is a
+not move the reference. Because the window is rounded down, the carried edge
+can lie left of the reference, and it then moves the reference left. When an
+update becomes due, the rounded right edge of that moment becomes the
+reference, so the words taken while it waits for its frame do not make a
+second update due. Until a frame ends whose edge lies less than one scale unit
+left of that reference or anywhere right of it, a frame carrying an edge
+further left leaves the reference. A frame built at or after that moment always
+carries such an edge, because the unrounded edge never moves left. A frame
+built before it and ending after it can carry an edge further left, which then
+leaves the reference where it is. The update is a
 pure ACK granted after it became due, and it becomes due at most 16 cycles
 after the transfer of the word. For example, with ``RX_WINDOW`` 8192 and MSS
 1460, a peer fills the window while ``stg_toe_rx_tready`` is low and gets an
@@ -810,7 +816,11 @@ bytes, the update becomes due with the word that brings the bytes taken to
 1,460 or more, in the third packet. At receive scale 14 with ``RX_WINDOW``
 32,768 the edge moves in steps of 16,384 bytes. After 6,000 bytes have arrived
 the frames carry a window field of 1, and the update becomes due with the word
-that frees the whole window, carrying a field of 2.
+that frees the whole window, carrying a field of 2. At receive scale 13 with
+``RX_WINDOW`` 8192, a segment of 100 bytes that the strategy has not taken
+makes the ACK carry a field of 0, which puts the reference 8,092 bytes left of
+the one at activation. The word that takes the last of those bytes makes an
+update due, carrying a field of 1.
 
 A peer counts an ACK as a duplicate only if its window equals that of the ACK
 before it (RFC 5681, section 2). From a segment that makes a duplicate ACK due

@@ -1,8 +1,9 @@
 // Receive windows of all sessions: the advertised window, the window field
 // that frames carry, and the window updates. The window follows every
 // arrival and drained word. An update is judged on each drained word against
-// the right edge the session's last frame carried, and while a duplicate ACK
-// is owed the field stays the one of the last frame sent.
+// the right edge the session's last frame carried, which rounding can move
+// left, or the edge of an update still waiting for its frame. While a
+// duplicate ACK is owed the field stays the one of the last frame sent.
 module gft_rx_window
   import gft_pkg::*;
   import gft_rxp_pkg::*;
@@ -68,18 +69,26 @@ module gft_rx_window
   // with the base edge in the cycle after the frame end and applied in the
   // next, as a gain, so that the per-session update stays one sum. The base
   // edge does not move with rcv_nxt, so the gain stays right across that
-  // cycle. An update that fires stands for the window it will carry, rounded
-  // down to the receive scale, so the words drained while it waits for its
-  // frame do not fire it again, and the base only moves right, so a frame
-  // built before it leaves it.
+  // cycle. A sent edge can lie left of the base, because the field is
+  // rounded down to the receive scale, and it then moves the base left.
+  //
+  // An update that fires stands for the window it will carry, so the words
+  // drained while it waits for its frame do not fire it again. Until a frame
+  // ends whose edge is less than one scale unit left of that base or right of
+  // it, edges further left are ignored. A frame built after the update always
+  // carries such an edge, because the unrounded edge never moves left, and a
+  // frame built before it and ending after it carries an older one.
   logic signed [AVAIL_W-1:0] base_next[GFT_SESSIONS];
   logic signed [AVAIL_W-1:0] sent_gain;
   logic signed [AVAIL_W-1:0] sent_gain_q;
   logic                      sent_apply_q;
   logic [GFT_SESSION_W-1:0]  sent_apply_session_q;
+  logic [GFT_SESSIONS-1:0]   pending_q;
+  logic                      sent_near;
 
   assign sent_gain = $signed(sent_edge_q - tcprx_rxbuf_rcv_nxt[sent_session_q][AVAIL_W-1:0]
                              - base_q[sent_session_q] - window_size_delta);
+  assign sent_near = sent_gain + $signed(AVAIL_W'(1) << sess_rxbuf_cfg[sent_session_q].rcv_scale) > 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,9 +97,25 @@ module gft_rx_window
       sent_apply_session_q <= '0;
     end else begin
       sent_gain_q <= sent_gain;
-      sent_apply_q <= sent_q && (sent_gain > 0)
+      sent_apply_q <= sent_q && (!pending_q[sent_session_q] || sent_near)
           && !(update && measure_session_q == sent_session_q);
       sent_apply_session_q <= sent_session_q;
+    end
+  end
+
+  // Update waiting for a frame that carries its edge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      for (int session = 0; session < GFT_SESSIONS; session++) begin
+        if (update && measure_session_q == GFT_SESSION_W'(session)) begin
+          pending_q[session] <= 1'b1;
+        end else if (activate[session]
+                     || (sent_apply_q && sent_apply_session_q == GFT_SESSION_W'(session))) begin
+          pending_q[session] <= 1'b0;
+        end
+      end
     end
   end
 

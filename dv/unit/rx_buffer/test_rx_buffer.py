@@ -580,3 +580,78 @@ async def test_window_held_for_duplicates(dut):
     assert rx.updates == []
     assert await rx.segment(session, rx.rcv_nxt[session], bytes(300)) == DELIVER
     await rx.check([session])
+
+
+async def rounded_left_case(dut, scale, rx_window, seed):
+    """One 100-byte segment while the stream stalls, a pure ACK carrying it, then a drain.
+
+    Returns the receiver, the session and the updates seen after the drain.
+    """
+    rx = Receiver(dut, rx_window=rx_window, seed=seed)
+    await rx.start()
+    rx.tready_rate = 0.0
+    session = 4
+    start = 0x9000
+    await rx.activate(session, start, scale=scale, mss=1460)
+    await rx.segment(session, start, bytes((5 * k) & 0xFF for k in range(100)))
+    field = (rx_window - 100) >> scale
+    assert await rx.window(session) == (field, rx_window - 100)
+    await send_frame_end(rx, session)
+    assert rx.updates == []
+    await take_packets(rx, 1)
+    return rx, session, list(rx.updates)
+
+
+@watchdog(30000)
+async def test_window_update_rounded_left(dut):
+    """At scale 13 the pure ACK of 100 bytes carries a field of 0, so its right edge lies left of
+    the activation's. Once the strategy takes the bytes, the told edge is 8,192 past the one the
+    frame carried, and an update is due.
+
+    A frame built before the update and ending after it carries the older edge. It must not make
+    the next words taken due again, and the update's own frame replaces the reference.
+    """
+    rx, session, updates = await rounded_left_case(dut, 13, 8192, 29)
+    assert updates == [session], f"updates after the drain at scale 13: {updates}"
+    assert await rx.window(session) == (1, 8192)
+    start = rx.rcv_nxt[session] - 100
+
+    rx.updates.clear()
+    await send_frame_end(rx, session, window=0, ack=start + 100)
+    await rx.segment(session, rx.rcv_nxt[session], bytes(100))
+    await take_packets(rx, 1)
+    assert rx.updates == [], f"second update from a frame built before the first: {rx.updates}"
+
+    # The update's frame carries field 1 at ack start+100, a later frame field 1 at start+200
+    await send_frame_end(rx, session, window=1, ack=start + 100)
+    await send_frame_end(rx, session)
+    await rx.segment(session, rx.rcv_nxt[session], bytes(1460))
+    await send_frame_end(rx, session)
+    await take_packets(rx, 1)
+    assert rx.updates == [session], f"updates after 1,460 bytes taken at scale 13: {rx.updates}"
+    await rx.check([session])
+
+
+@watchdog(30000)
+async def test_window_update_rounded_left_scale14(dut):
+    """The same case at scale 14 with RX_WINDOW 16384: the drain opens the field from 0 to 1."""
+    rx, session, updates = await rounded_left_case(dut, 14, 16384, 30)
+    assert updates == [session], f"updates after the drain at scale 14: {updates}"
+    assert await rx.window(session) == (1, 16384)
+    await rx.check([session])
+
+
+@watchdog(30000)
+async def test_window_update_rounded_left_scale0(dut):
+    """At scale 0 the carried edge never moves left: 100 bytes taken make no update, 1,460 do."""
+    rx, session, updates = await rounded_left_case(dut, 0, 8192, 31)
+    assert updates == [], f"update after 100 bytes taken at scale 0: {updates}"
+    await rx.segment(session, rx.rcv_nxt[session], bytes(1360))
+    await send_frame_end(rx, session)
+    await take_packets(rx, 1)
+    assert rx.updates == [], f"update 1,360 bytes past the carried edge: {rx.updates}"
+    await rx.segment(session, rx.rcv_nxt[session], bytes(1460))
+    await send_frame_end(rx, session)
+    await take_packets(rx, 1)
+    assert rx.updates == [session], f"updates 1,460 bytes past the carried edge: {rx.updates}"
+    await rx.check([session])
