@@ -802,9 +802,9 @@ not move the reference. Because the window is rounded down, the carried edge
 can lie left of the reference, and it then moves the reference left. When an
 update becomes due, the rounded right edge of that moment becomes the
 reference, so the words taken while it waits for its frame do not make a
-second update due. Until a frame ends whose edge lies less than one scale unit
-left of that reference or anywhere right of it, a frame carrying an edge
-further left leaves the reference. A frame built at or after that moment always
+second update due. Until a frame ends whose edge is greater than that
+reference less one scale unit, a frame carrying an edge further left leaves
+the reference. A frame built at or after that moment always
 carries such an edge, because the unrounded edge never moves left. A frame
 built before it and ending after it can carry an edge further left, which then
 leaves the reference where it is. The update is a

@@ -74,8 +74,8 @@ module gft_rx_window
   //
   // An update that fires stands for the window it will carry, so the words
   // drained while it waits for its frame do not fire it again. Until a frame
-  // ends whose edge is less than one scale unit left of that base or right of
-  // it, edges further left are ignored. A frame built after the update always
+  // ends whose edge is greater than that base less one scale unit, edges
+  // further left are ignored. A frame built after the update always
   // carries such an edge, because the unrounded edge never moves left, and a
   // frame built before it and ending after it carries an older one.
   logic signed [AVAIL_W-1:0] base_next[GFT_SESSIONS];
