@@ -1359,13 +1359,41 @@ and the fault has cleared, and is then scheduled as in `Transmit
 scheduling`_. An uncommitted order cut by a fault therefore also retransmits
 its session's first unacknowledged message, if there is one.
 
-The transmitter acts on a fault within 16 cycles of the cycle in which it
-rises or falls in ``STATUS``. By then an undecided order has its done outcome,
-a frame on the wire has loaded its error block, and remote fault ordered sets
-have started or stopped. A retransmission that a cut frame made due becomes
-eligible once its pool copy is complete and the fault has cleared. It then
-waits as any retransmission does, at most ``RETRANS_BOUND`` cycles plus one
-frame.
+The transmitter follows ``STATUS`` with no delay. Take a fault that rises in
+``STATUS`` in cycle f. For the undecided order it acts as a strategy abort
+presented in cycle f would. An order whose commit point is in cycle f-1 or
+earlier is committed, and an order still undecided in cycle f ends
+``LINK_FAULT``, so a commit presented in cycle f loses to the fault, as it
+would to an abort. A strategy abort presented in cycle f, or a late miss or
+missing commit settled in cycle f, gives its own outcome instead. An order
+armed in cycle f-2 or f-1 is accepted and ends ``LINK_FAULT``, because its
+commit can come in cycle f at the earliest.
+
+On the wire the fault acts one load earlier than that abort would. In every
+cycle in which ``STATUS`` shows a fault, the block loaded is an error block if
+a frame is in progress, and otherwise a remote fault ordered set (local fault)
+or an idle block (remote fault). No start block is loaded in such a cycle. A
+frame in progress therefore ends with the first block loaded in cycle f or
+later, and a frame whose terminate block was loaded in cycle f-1 or earlier is
+complete and is not sent again. An order that ends ``LINK_FAULT`` never has its
+terminate block loaded, because its commit point would have to lie before the
+load, in cycle f or later, and every load from f on carries the error block.
+
+For example, at 25G take an order whose terminate block would be loaded in
+cycle L, and a fault that rises in ``STATUS`` in cycle L-4. A commit presented
+in cycle L-5 commits the order. Block L-4 is an error block, so the frame is
+cut and the message is retransmitted once the link is back. A commit presented
+in cycle L-4 or later ends the order ``LINK_FAULT`` with the same error block.
+If the fault rises in cycle L+1 instead, a commit presented by cycle L-1 lets
+the terminate block go in cycle L, and the message is sent once.
+
+The fall is followed in the same way. Take a fault that falls in ``STATUS`` in
+cycle g, the first cycle without it. An arm presented in cycle g-1 is refused
+``LINK_FAULT`` and an arm presented in cycle g is checked as usual. The blocks
+loaded from cycle g on are idle blocks unless a frame starts, and a start block can be loaded from
+cycle g on. A retransmission that a cut frame made due becomes eligible once
+its pool copy is complete and the fault has cleared. It then waits as any
+retransmission does, at most ``RETRANS_BOUND`` cycles plus one frame.
 
 A committed order still waiting for its start block when a fault appears is
 not aborted. It stays waiting and is sent as a normal order frame at the
@@ -1379,7 +1407,10 @@ byte, so it ends no later than that frame would have ended without the fault.
 For example, a 512-byte order in start lane 0 with no VLAN tag and no
 timestamps has its last message byte in block 71. If a fault cuts it early and
 clears before its muted run ends, an order waiting behind it starts in the
-block slot after the one that block 71 would have taken.
+first block after the one that block 71 would have taken that the gap rule
+allows. If the fault falls in cycle g after the muted run has ended, the
+waiting order starts in the first block loaded in cycle g or later that the
+gap rule allows.
 
 Meeting points
 --------------
@@ -1395,6 +1426,8 @@ resource.
      - Outcome
    * - Abort and commit in one cycle.
      - Abort.
+   * - Commit presented in the cycle a fault rises in ``STATUS``.
+     - ``LINK_FAULT`` (`Link faults`_).
    * - Arm in the cycle the previous order reaches its commit point.
      - Not refused ``BUSY`` for it if its start block is loaded; otherwise
        ``BUSY``.
