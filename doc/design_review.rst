@@ -8,7 +8,9 @@ covers it. Rows DR-15 to DR-19 come from a second reading of the plan, and
 rows DR-20 and DR-21 from the arm-pipeline model (doc/models.rst). Rows DR-22
 to DR-29 are faults that later work found with tests, proofs and reading while
 the receive PCS, the arm decision and the pool writes were redesigned. They
-were not found by a separate review of those changes. Top-level tests are in
+were not found by a separate review of those changes. Rows DR-30 and DR-31
+come from a review of the link-fault rules of the specification by a reviewer
+who had no part in writing them. Top-level tests are in
 ``dv/top``, unit tests in ``dv/unit``.
 
 .. list-table::
@@ -237,3 +239,26 @@ were not found by a separate review of those changes. Top-level tests are in
        the same edge.
      - ``test_lock_loss_during_high_ber`` (``dv/unit/pcs_rx``),
        ``test_random_faults_10g``
+   * - DR-30
+     - At 25G a fault rises in ``STATUS`` four cycles before an order's
+       terminate block is loaded and the commit comes a cycle later. The
+       rule that the transmitter acts within 16 cycles of the change allowed
+       both ``LINK_FAULT`` with the terminate block sent, so the peer kept an
+       aborted message and later dropped the next order as a duplicate, and
+       ``COMMITTED`` with the frame cut and nothing retransmitted.
+     - high
+     - The design already acts in the cycle of the change. The
+       specification now says so: the fault acts on the undecided order as
+       a strategy abort presented in that cycle, and on the wire from the
+       first block loaded in that cycle. No RTL change.
+     - ``test_fault_meets_commit``
+   * - DR-31
+     - After a fault clears, the cycle from which an arm is no longer
+       refused ``LINK_FAULT``, ordered sets stop and a waiting order may
+       start was only bounded by 16 cycles, so the start-latency target and
+       the 512-byte example could not be checked.
+     - medium
+     - The specification gives the exact cycle: an arm in the cycle the
+       fault falls in ``STATUS`` is checked as usual, and blocks loaded from
+       that cycle on are idle or a start block.
+     - ``test_fault_meets_commit``
