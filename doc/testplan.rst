@@ -591,6 +591,28 @@ Tests
        ``rto_expiry`` counts nothing.
      - committed and undecided cuts, waiting committed order
      - DR-06
+   * - ``test_fault_meets_commit_25g``, ``test_fault_meets_commit_10g``,
+       ``test_fault_meets_commit_10g_phase1``
+     - Remote fault sets rise in ``STATUS`` in a cycle f that the test
+       computes ahead from a first calibration fault. The commit of a 64-byte
+       order is presented in every cycle from f-4 to f+4, with its terminate
+       block due one or three cycles after the commit. A commit in f-1 or
+       earlier must give ``COMMITTED`` and a later one ``LINK_FAULT``. The
+       frame must end with its terminate block if that was loaded before f,
+       and otherwise with an error block in the first load at or after f. A
+       committed message must reach the peer exactly once (after the fall if
+       it was cut), a ``LINK_FAULT`` one never. An arm in the cycle before
+       the fall is refused ``LINK_FAULT`` and one in the cycle of the fall is
+       accepted and, after a ``LINK_FAULT`` order, taken as on an idle line.
+       Arms in f-2 and f-1 end ``LINK_FAULT``, a strategy abort in f gives
+       ``ABORTED`` and one in f+1 ``LINK_FAULT``, and a missing commit whose
+       terminate block is due at or before f gives ``NO_COMMIT``. A committed
+       order waiting behind the cut frame must start in the first load at or
+       after the fall. The third test moves the transmit loads by one cycle,
+       so that every rise falls between two loads.
+     - commit on each side of the rise, terminate before and after it,
+       both 10G load phases
+     - DR-30, DR-31
    * - ``test_rules_rx_freeze``
      - One session each gets a segment with RST, SYN, FIN, URG, no ACK, or
        an ACK number past ``snd_nxt``. Each goes to the host whole with

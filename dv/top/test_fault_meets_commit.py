@@ -163,6 +163,56 @@ async def case(tb, wire, rise_delay, fall_delay, offset, gap, label):
             "cut_load_after_rise": None if complete else cut_load - rise}
 
 
+async def meeting(tb, rise_delay, kind, shift, label):
+    """Other causes in the cycles around the rise: an arm just before it, a strategy abort, a missing commit.
+
+    kind "arm" arms in cycle rise+shift, kind "abort" aborts in that cycle, and kind "no commit" never
+    commits an order whose terminate block is due in the first load at or after rise+shift.
+    """
+    session = tb.model.sessions[0]
+    template = tb.model.templates[0]
+    header = session.header_length
+    term = template.terminate_block(template.start_lane(header), header)
+    await tb.until(lambda: session.snd_una == session.snd_nxt, 20000, f"{label}: ACK of the earlier orders")
+    await tb.quiesce()
+    columns, _, _ = fault_pattern()
+    start, _ = await queue_pattern(tb)
+    rise = start + rise_delay
+    cycle = rise + shift
+    if kind == "arm":
+        arm = cycle
+    elif kind == "abort":
+        arm = rise - 10
+    else:
+        load = nth_load(tb, cycle, 0)
+        arm = next(t for t in range(load - 4 * term - 20, load) if nth_load(tb, t + 1, term) == load)
+    order = tb.arm(0, 0, at=arm)
+    tb.late(order, 0, 0x3333, at=arm + 2)
+    if kind == "arm":
+        expected = rm.OUT_LINK_FAULT
+        started = nth_load(tb, arm + 1, 0) < rise
+    elif kind == "abort":
+        tb.abort(order, at=cycle)
+        expected = rm.ABORTED if cycle <= rise else rm.OUT_LINK_FAULT
+        started = True
+    else:
+        expected = rm.NO_COMMIT if load <= rise else rm.OUT_LINK_FAULT
+        started = True
+    order.forced_outcome = expected
+    tb.rx_columns.extend(columns)
+    await tb.until(lambda: tb.cycle > max(rise, arm) + 2, 4000, f"{label}: rise")
+    outcome = await wait_done(tb, order)
+    if outcome != expected:
+        tb.error(f"{label}: ended {rm.outcome_name(outcome)}, expected {rm.outcome_name(expected)}")
+    await tb.quiesce()
+    if started != (order.frame_start is not None):
+        tb.error(f"{label}: start block {'not ' if started else ''}expected before the rise in cycle {rise}, "
+                 f"seen {order.start_take}")
+    elif started and (order.frame is None or order.frame.status != "aborted"):
+        tb.error(f"{label}: frame not ended by an error block")
+    return rm.outcome_name(outcome)
+
+
 async def waiting(tb, wire, rise_delay, fall_delay, label):
     """A committed order waiting behind the cut frame starts in the first block loaded from the fall on."""
     session = tb.model.sessions[0]
@@ -219,6 +269,10 @@ async def run(dut, speed_25g, tx_phase=0):
         for offset in OFFSETS:
             label = f"commit {offset:+d}, terminate {gap} after it"
             results[label] = await case(tb, wire, rise_delay, fall_delay, offset, gap, label)
+    for kind, shift in (("arm", -2), ("arm", -1), ("abort", 0), ("abort", 1), ("no commit", 0),
+                        ("no commit", 1), ("no commit", -1)):
+        label = f"{kind} {shift:+d} from the rise"
+        results[label] = await meeting(tb, rise_delay, kind, shift, label)
     results["waiting"] = await waiting(tb, wire, rise_delay, fall_delay, "committed order waiting")
     await tb.quiesce()
     tb.record(**results)
