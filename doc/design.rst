@@ -341,6 +341,19 @@ session's head when data is outstanding. A committed order still waiting for
 its start block when a fault appears is not aborted and starts once the fault
 clears.
 
+Every unit reads the same fault bits from the receive PCS, in the cycle in
+which they change in ``STATUS``, and none registers them first. The arm logic
+puts the link fault among its abort causes of that cycle, below the strategy
+abort, a late miss and a missing commit, so a commit in the same cycle loses.
+The MAC turns the block it loads in any fault cycle into an error block (or an
+ordered set between frames), and the frame builder shows no start block in such
+a cycle. That is one load earlier than a strategy abort, which reaches the
+frame builder through the registered abort event. A terminate block can
+therefore only be loaded for an order whose commit point came before the
+fault, and the frame end that a fault cuts is always reported with the fault
+(or its registered copy) still high, so the arbiter requests the
+retransmission.
+
 Probe expiries are counted apart from retransmission expiries and cleared by
 any ACK from the peer. The plan counted every expiry towards the freeze limit,
 so a peer that kept its window closed for a few milliseconds froze a healthy
