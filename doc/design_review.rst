@@ -8,10 +8,11 @@ covers it. Rows DR-15 to DR-19 come from a second reading of the plan, and
 rows DR-20 and DR-21 from the arm-pipeline model (doc/models.rst). Rows DR-22
 to DR-29 are faults that later work found with tests, proofs and reading while
 the receive PCS, the arm decision and the pool writes were redesigned. They
-were not found by a separate review of those changes. Row DR-30 comes from a
-review of the changed receive-window rules of the specification by a reviewer
-who had no part in writing them. Top-level tests are in
-``dv/top``, unit tests in ``dv/unit``.
+were not found by a separate review of those changes. Rows DR-30 to DR-33
+come from a review of the rules of the specification that changed last (late
+fields and the compensation field, transmit block sequences, the receive
+window and link faults) by a reviewer who had no part in writing them.
+Top-level tests are in ``dv/top``, unit tests in ``dv/unit``.
 
 .. list-table::
    :header-rows: 1
@@ -240,6 +241,29 @@ who had no part in writing them. Top-level tests are in
      - ``test_lock_loss_during_high_ber`` (``dv/unit/pcs_rx``),
        ``test_random_faults_10g``
    * - DR-30
+     - At 25G a fault rises in ``STATUS`` four cycles before an order's
+       terminate block is loaded and the commit comes a cycle later. The
+       rule that the transmitter acts within 16 cycles of the change allowed
+       both ``LINK_FAULT`` with the terminate block sent, so the peer kept an
+       aborted message and later dropped the next order as a duplicate, and
+       ``COMMITTED`` with the frame cut and nothing retransmitted.
+     - high
+     - The design already acts in the cycle of the change. The
+       specification now says so: the fault acts on the undecided order as
+       a strategy abort presented in that cycle, and on the wire from the
+       first block loaded in that cycle. No RTL change.
+     - ``test_fault_meets_commit``
+   * - DR-31
+     - After a fault clears, the cycle from which an arm is no longer
+       refused ``LINK_FAULT``, ordered sets stop and a waiting order may
+       start was only bounded by 16 cycles, so the start-latency target and
+       the 512-byte example could not be checked.
+     - medium
+     - The specification gives the exact cycle: an arm in the cycle the
+       fault falls in ``STATUS`` is checked as usual, and blocks loaded from
+       that cycle on are idle or a start block.
+     - ``test_fault_meets_commit``
+   * - DR-32
      - At receive scale 13 with ``RX_WINDOW`` 8192, a segment of 100 bytes
        arrives while the strategy stalls and a pure ACK carries a window
        field of 0. Its right edge lies 8,092 bytes left of the activation's,
@@ -254,3 +278,16 @@ who had no part in writing them. Top-level tests are in
      - ``test_window_update_rounded_left``,
        ``test_window_update_rounded_left_scale14``,
        ``test_window_update_rounded_left_scale0`` (``dv/unit/rx_buffer``)
+   * - DR-33
+     - A 64-byte message with a 4-byte field at offset 60 and the
+       compensation field at offset 0 puts the compensation field eight
+       blocks ahead of the field, so at 25G a word presented one cycle before
+       its own block is a late miss, although it would reach that block in
+       two cycles.
+     - low
+     - No change. The compensation block needs every late word, so where
+       the template puts it sets the deadline, and the specification says
+       so. It also names the message trailer, after the last late field or
+       in its block, as the usual place, where each field keeps the deadline
+       of its own block.
+     - ``test_range_late_anywhere_25g``, ``test_range_late_anywhere_10g``
