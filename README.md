@@ -87,7 +87,7 @@ step and their versions are in [tools/README.rst](tools/README.rst).
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 equivalent, none waived | `make mutants` |
 | Formal proofs | pass | 5 of 5 tasks (pool free side by induction, whole pool bounded at 15 cycles) | `make formal` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
-| Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 7 of 22 units run on the final RTL with the current constraints, all 7 meet every check; see Layout | `make pnr` |
+| Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 11 of 22 units run on the final RTL with the current constraints, all 11 meet every check; see Layout | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed, control outputs known from reset | `make gate` |
 
 `make test` runs 246 tests: 170 in the 14 unit folders and 76 in the 45
@@ -136,8 +136,8 @@ register may sit anywhere on a tree as wide as the unit's. Before the tree the
 clock is ideal and the delays count from its edge. The hook also runs the
 timing repair that the flow would otherwise run straight after the clock tree,
 because that repair would pad the inputs for hold against the ideal clock. In
-the pool, for example, the earliest leaf sees the clock 351 ps after the edge
-at the fast corner and the latest 647 ps after it at the slow corner.
+the pool, for example, the earliest leaf sees the clock 334 ps after the edge
+at the fast corner and the latest 632 ps after it at the slow corner.
 
 RAM macros are placed by `syn/pnr/macros.tcl` in columns from the left core
 edge, mirrored so that their pins face the core, with a 30 um channel between
@@ -169,8 +169,8 @@ and macro placement.
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
 | pcs_tx | 885 | 1,169 | 0 | 0 | +942.9 | +39.0 | equal | 4 min |
 | mac_tx | | | | | | | | |
-| tx_template | | | | | | | | |
-| tx_header | | | | | | | | |
+| tx_template | 15,392 | 21,896 | 1 | 0 | +878.0 | +28.2 | equal | 7 min |
+| tx_header | 8,895 | 29,833 | 1 | 0 | +476.0 | +17.8 | equal | 6 min |
 | tx_late | | | | | | | | |
 | tx_fetch | | | | | | | | |
 | tx_block | | | | | | | | |
@@ -179,16 +179,16 @@ and macro placement.
 | tcp_tx_arm | | | | | | | | |
 | tcp_tx_status | | | | | | | | |
 | tcp_tx_timer | | | | | | | | |
-| tx_pool | 39,730 | 78,127 | 24 | 0 | +175.8 | +35.6 | equal | 27 min |
+| tx_pool | 39,730 | 78,127 | 24 | 0 | +175.8 | +35.6 | equal | 17 min |
 | tx_arb | 9,150 | 12,047 | 0 | 0 | +703.2 | +16.2 | equal | 5 min |
 | pcs_rx | 1,868 | 2,383 | 0 | 0 | +1503.7 | +24.0 | equal | 4 min |
 | mac_rx | 1,673 | 2,090 | 0 | 0 | +1268.5 | +26.8 | equal | 4 min |
 | tcp_rx | | | | | | | | |
-| rx_store | | | | | | | | |
+| rx_store | 23,510 | 33,275 | 3 | 0 | +557.8 | +11.9 | equal | 5 min |
 | rx_window | | | | | | | | |
 | slowpath | 13,333 | 17,155 | 6 | 0 | +589.9 | +15.5 | equal | 5 min |
 | session_table | 20,604 | 40,833 | 0 | 0 | +733.0 | +22.1 | equal | 16 min |
-| regs | | | | | | | | |
+| regs | 12,695 | 29,481 | 0 | 0 | +817.1 | +18.0 | equal | 8 min |
 
 `make gate` runs one top-level test on the full synthesized netlist of
 `make synth` with the ASAP7 cell models and our macro models, starting from
