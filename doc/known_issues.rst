@@ -35,14 +35,6 @@ Targets and checks not met or not run
 
    * - Item
      - Reason
-   * - Layout of the units changed last
-     - ``make pnr`` has laid out with the current constraints and macro
-       placement only the units whose figures the README's layout table
-       gives. The others (the parts of the frame builder, the transmit TCP
-       unit and the receive buffer, the receive TCP unit, the transmit MAC
-       and the register file) changed late in this release. Their layouts
-       of the final RTL have not run to the end yet, so they are not
-       confirmed.
    * - Full-range RTO run
      - The transmit control unit test that counts a base RTO and
        ``RTO_MAX`` of 2,000,000 µs with the µs tick in every cycle takes 64

@@ -87,7 +87,7 @@ step and their versions are in [tools/README.rst](tools/README.rst).
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 equivalent, none waived | `make mutants` |
 | Formal proofs | pass | 5 of 5 tasks (pool free side by induction, whole pool bounded at 15 cycles) | `make formal` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
-| Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 11 of 22 units run on the final RTL with the current constraints, all 11 meet every check; see Layout | `make pnr` |
+| Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 22 of 22 units meet every check, see Layout | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed, control outputs known from reset | `make gate` |
 
 `make test` runs 246 tests: 170 in the 14 unit folders and 76 in the 45
@@ -158,36 +158,39 @@ router DRC or antenna violation, a negative setup or hold slack at either
 corner (slow for setup, fast for hold, both timed) or an equivalence check
 that does not end equal.
 
-These figures come from the layout script of `make pnr`, run on one unit at a
-time with `NUM_CORES=3` on the RTL of this release. Cells are counted in the
+The last run of the layout script of `make pnr` over all 22 units, three
+units at a time with `NUM_CORES=3`, gave these figures, and every unit met
+every check. The window accounting part (`gft_rx_window`) changed after that
+run, so its row comes from a second run on its final RTL. On the RTL before
+the change (18,765 cells) it met every check as well. Cells are counted in the
 synthesized netlist and in the routed layout (buffers and tie cells included,
 fill cells left out). Slacks are the worst over the slow and fast corners at
-2,560 ps. A row without figures has not been run with the current constraints
-and macro placement.
+2,560 ps, and the wall time of a unit includes its synthesis and equivalence
+check.
 
 | Unit | Cells, synthesized | Cells, routed | Macros | Router DRC | Setup slack (ps) | Hold slack (ps) | Equivalence | Wall time |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
-| pcs_tx | 885 | 1,169 | 0 | 0 | +942.9 | +39.0 | equal | 4 min |
-| mac_tx | | | | | | | | |
+| pcs_tx | 885 | 1,169 | 0 | 0 | +942.9 | +39.0 | equal | 3 min |
+| mac_tx | 2,765 | 3,376 | 0 | 0 | +375.5 | +36.3 | equal | 4 min |
 | tx_template | 15,392 | 21,896 | 1 | 0 | +878.0 | +28.2 | equal | 7 min |
 | tx_header | 8,895 | 29,833 | 1 | 0 | +476.0 | +17.8 | equal | 6 min |
-| tx_late | | | | | | | | |
-| tx_fetch | | | | | | | | |
-| tx_block | | | | | | | | |
-| tx_pool_copy | | | | | | | | |
-| tx_frame_control | | | | | | | | |
-| tcp_tx_arm | | | | | | | | |
-| tcp_tx_status | | | | | | | | |
-| tcp_tx_timer | | | | | | | | |
+| tx_late | 2,960 | 4,176 | 0 | 0 | +459.5 | +21.9 | equal | 2 min |
+| tx_fetch | 4,461 | 6,007 | 0 | 0 | +1368.2 | +16.8 | equal | 1 min |
+| tx_block | 2,378 | 3,842 | 0 | 0 | +223.3 | +18.6 | equal | 1 min |
+| tx_pool_copy | 4,047 | 5,254 | 0 | 0 | +1429.0 | +17.8 | equal | 1 min |
+| tx_frame_control | 5,047 | 9,731 | 0 | 0 | +849.0 | +15.8 | equal | 2 min |
+| tcp_tx_arm | 8,345 | 19,518 | 0 | 0 | +840.3 | +16.7 | equal | 9 min |
+| tcp_tx_status | 8,790 | 19,663 | 0 | 0 | +255.4 | +33.1 | equal | 4 min |
+| tcp_tx_timer | 28,402 | 43,529 | 0 | 0 | +419.5 | +11.3 | equal | 12 min |
 | tx_pool | 39,730 | 78,127 | 24 | 0 | +175.8 | +35.6 | equal | 17 min |
-| tx_arb | 9,150 | 12,047 | 0 | 0 | +703.2 | +16.2 | equal | 5 min |
-| pcs_rx | 1,868 | 2,383 | 0 | 0 | +1503.7 | +24.0 | equal | 4 min |
-| mac_rx | 1,673 | 2,090 | 0 | 0 | +1268.5 | +26.8 | equal | 4 min |
-| tcp_rx | | | | | | | | |
+| tx_arb | 9,150 | 12,047 | 0 | 0 | +703.2 | +16.2 | equal | 2 min |
+| pcs_rx | 1,868 | 2,383 | 0 | 0 | +1503.7 | +24.0 | equal | 1 min |
+| mac_rx | 1,673 | 2,090 | 0 | 0 | +1268.5 | +26.8 | equal | 1 min |
+| tcp_rx | 30,424 | 69,302 | 0 | 0 | +429.1 | +16.4 | equal | 13 min |
 | rx_store | 23,510 | 33,275 | 3 | 0 | +557.8 | +11.9 | equal | 5 min |
-| rx_window | | | | | | | | |
-| slowpath | 13,333 | 17,155 | 6 | 0 | +589.9 | +15.5 | equal | 5 min |
-| session_table | 20,604 | 40,833 | 0 | 0 | +733.0 | +22.1 | equal | 16 min |
+| rx_window | 18,942 | 32,326 | 0 | 0 | +315.8 | +13.9 | equal | 4 min |
+| slowpath | 13,333 | 17,155 | 6 | 0 | +589.9 | +15.5 | equal | 3 min |
+| session_table | 20,604 | 40,833 | 0 | 0 | +733.0 | +22.1 | equal | 5 min |
 | regs | 12,695 | 29,481 | 0 | 0 | +817.1 | +18.0 | equal | 8 min |
 
 `make gate` runs one top-level test on the full synthesized netlist of
