@@ -99,10 +99,8 @@ Verilator, the top level again from three random initial states. The last
 ## Status
 
 This is not release 1.0. Every unit is built and tested at the top level, and
-the latency, throughput and random-run targets are met, but the release flow
-is not clean: the retransmit pool has no layout of its final form, the slow
-path leaves router violations, and two large units miss hold (and one setup)
-at their ports under the unit constraints. A late field cannot end on the
+the latency, throughput and random-run targets are met, and every unit meets
+every check of the layout flow. A late field cannot end on the
 last message byte, and the pool's list-side proof is bounded. No known issue
 is a data corruption or a hang. [doc/known_issues.rst](doc/known_issues.rst)
 lists every failing test, missed target, missing feature and known weakness.
