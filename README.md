@@ -98,10 +98,9 @@ Verilator, the top level again from three random initial states. The last
 
 ## Status
 
-This is not release 1.0. Every unit is built and tested at the top level, and
-the latency, throughput and random-run targets are met, and every unit meets
-every check of the layout flow. A late field cannot end on the
-last message byte, and the pool's list-side proof is bounded. No known issue
+This is not release 1.0. Every unit is built and tested at the top level, the
+latency, throughput and random-run targets are met, and every unit meets every
+check of the layout flow. A late field cannot end on the last message byte, and the pool's list-side proof is bounded. No known issue
 is a data corruption or a hang. [doc/known_issues.rst](doc/known_issues.rst)
 lists every failing test, missed target, missing feature and known weakness.
 
