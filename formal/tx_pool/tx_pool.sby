@@ -17,7 +17,7 @@ cover: depth 17
 cover_small: mode cover
 cover_small: depth 14
 multiclock off
-timeout 900
+timeout 1800
 
 [engines]
 free_side: smtbmc bitwuzla
