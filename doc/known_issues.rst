@@ -35,15 +35,16 @@ Targets and checks not met or not run
 
    * - Item
      - Reason
-   * - Full-range RTO run
-     - The transmit control unit test that counts a base RTO and
-       ``RTO_MAX`` of 2,000,000 µs with the µs tick in every cycle takes 64
-       million cycles, about an hour on the simulator. It is registered only
-       when the environment sets GFT_LONG_RUNS=1, so ``make test`` does not
-       run it. It has not yet run to its end: one run was stopped by a
-       50-minute time-out on a loaded machine and a second was stopped after
-       14 minutes, so its result is unknown. A test with the same checks at
-       5,000 µs runs every time and passes.
+   * - Long runs outside ``make test``
+     - Two tests run only when the environment sets GFT_LONG_RUNS=1, so
+       ``make test`` and CI do not run them. The transmit control unit test
+       ``rto_range_top_every_cycle_tick`` counts a base RTO and ``RTO_MAX``
+       of 2,000,000 µs with the µs tick in every cycle (64 million cycles).
+       It ran to its end once under Verilator and passed, in 48 minutes,
+       with the RTO timer and the test as they are now; it has not run to its
+       end on the simulator. A test with the same checks at 5,000 µs runs in
+       every ``make test``. The top-level test ``fault_hi_ber_25g_clear``
+       (1,564,384 cycles, about 20 minutes) passed twice on the simulator.
    * - Pool proof, list side
      - The pool's session lists are proved by k-induction at 4 cells
        (``whole_small`` task of ``make formal``). At 8 cells, the size of the
@@ -88,8 +89,8 @@ Features not built and weaknesses
        build for balanced area and speed, which spends all slack that the
        synthesis tool's layout estimate leaves, misses it in the same reports
        by 230 to 260 ps on several hundred endpoints (Goldfield-TOE design, Timing).
-       No layout has been run, so neither build is confirmed after placement
-       and routing.
+       The layouts of ``make pnr`` synthesize each unit alone and meet the
+       clock after routing. The whole-engine builds have no layout.
    * - Arms behind a committed order in the fault runs
      - The random fault runs arm only after the committed order ahead has
        ended, because the testbench cannot tell a retransmission's start
