@@ -967,13 +967,13 @@ all, so checkers keep sampled values in flops or in packed copies.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` in the ``.ci/run`` of the
-merged design on a clean clone. All 474 test runs passed except the four runs
-of the known failure ``test_range_rx_scale14_drained``: 170 unit tests and 76
-top-level tests from zero, and the 76 top-level tests once more on each of
-three random initial states. ``make coverage`` prints the same figures per
-RTL file. The lowest files are ``gft_pcs_tx``, ``gft_mac_tx`` and
-``gft_crc32_pkg``, whose functions only fill constant tables (see below).
+The figures below are from ``make coverage`` on a clean clone of the merged
+design before the last change to the receive window unit
+(``gft_rx_window``), with assertions on. All 754 test runs passed: 180 unit
+tests from zero and again from random seed 1, and the top-level tests from
+zero and on each of three random initial states. ``make coverage`` prints the
+same figures per RTL file. The lowest files are ``gft_pcs_tx``, ``gft_mac_tx``
+and ``gft_crc32_pkg``, whose functions only fill constant tables (see below).
 
 .. list-table::
    :header-rows: 1
@@ -989,20 +989,20 @@ RTL file. The lowest files are ``gft_pcs_tx``, ``gft_mac_tx`` and
      - 80 of 107 (74.8 %)
      - 53 of 60 (88.3 %)
    * - ``rtl/ctrl/``
-     - 644 of 644 (100.0 %)
-     - 235 of 236 (99.6 %)
+     - 634 of 634 (100.0 %)
+     - 231 of 232 (99.6 %)
    * - ``rtl/rx/``
-     - 1,326 of 1,332 (99.5 %)
-     - 341 of 344 (99.1 %)
+     - 1,367 of 1,373 (99.6 %)
+     - 356 of 358 (99.4 %)
    * - ``rtl/tx/``
-     - 2,661 of 2,695 (98.7 %)
-     - 730 of 738 (98.9 %)
+     - 2,668 of 2,700 (98.8 %)
+     - 735 of 744 (98.8 %)
    * - Total
-     - 4,715 of 4,782 (98.6 %)
-     - 1,359 of 1,378 (98.6 %)
+     - 4,753 of 4,818 (98.7 %)
+     - 1,375 of 1,394 (98.6 %)
 
-92 of the 93 cover points were hit. The run took about 15 minutes of the
-``.ci/run`` on eight cores shared with other work.
+All 93 cover points were hit. The run took 27 minutes with five jobs on eight
+cores shared with other work.
 
 Exclusions
 ~~~~~~~~~~
