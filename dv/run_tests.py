@@ -17,8 +17,8 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
-DEFAULT_FOLDERS = ["dv/unit/*", "dv/top"]
+KNOWN_ISSUES = [ROOT / "doc" / "known_issues.rst", ROOT / "doc" / "feed" / "known_issues.rst"]
+DEFAULT_FOLDERS = ["dv/unit/*", "dv/top", "dv/feed/unit/*", "dv/feed/top"]
 ASSERTION_GATE = ROOT / "dv" / "coverage" / "gft_assertion_gate.sv"
 RUN_TIMEOUT_S = 1800
 BUILD_TIMEOUT_S = 1800
@@ -90,9 +90,11 @@ def read_file_list(path, parents=()):
 
 
 def known_issue_names():
-    if not KNOWN_ISSUES.is_file():
-        return set()
-    return set(re.findall(r"``([\w.]+)``", KNOWN_ISSUES.read_text()))
+    names = set()
+    for path in KNOWN_ISSUES:
+        if path.is_file():
+            names |= set(re.findall(r"``([\w.]+)``", path.read_text()))
+    return names
 
 
 @dataclass
