@@ -48,12 +48,13 @@ make_config() {
 
 run_one() {
   local name=$1 source=$2
+  shift 2
   local log="$build_dir/$name.log"
   local start end status
 
   echo "== $name"
-  if ! rumur --threads "$threads" --colour off --output "$build_dir/$name.c" \
-      "$source"; then
+  if ! rumur --threads "$threads" --colour off "$@" \
+      --output "$build_dir/$name.c" "$source"; then
     echo "FAIL: $name does not generate"
     return 1
   fi
@@ -85,6 +86,20 @@ for config in "${configs[@]}"; do
   run_one "gft_protocol_$name" "$build_dir/gft_protocol_$name.m" || failed=1
 done
 run_one gft_pipeline "$model_dir/gft_pipeline.m" || failed=1
+
+# The feed route model runs with one server answer and with two. A finished
+# exchange leaves nothing to do, so deadlock is left to its liveness property.
+for answers in 1 2; do
+  name=gft_feed_routes_answers_$answers
+  sed -e "s/^  ANSWERS: .*;/  ANSWERS: $answers;/" \
+      "$model_dir/gft_feed_routes.m" >"$build_dir/$name.m"
+  if ! grep -qE "^  ANSWERS: $answers;" "$build_dir/$name.m"; then
+    echo "FAIL: could not set the configuration of $name"
+    failed=1
+    continue
+  fi
+  run_one "$name" "$build_dir/$name.m" --deadlock-detection off || failed=1
+done
 
 if [[ $failed -ne 0 ]]; then
   echo "FAIL: one or more models"
