@@ -41,6 +41,7 @@ module gft_feed_store_count
   logic [SUM_W-1:0] feed_after;
   logic [SUM_W-1:0] floor_cells;
   logic             over_quota;
+  logic             below_floor;
   logic             too_full;
   logic             grant;
 
@@ -49,10 +50,13 @@ module gft_feed_store_count
   assign floor_cells = decide_store_alloc.covers_expected ? request_cells : request_cells + SUM_W'(RESERVE);
   assign over_quota = feed_after > SUM_W'(regs_store_feed_cfg[decide_store_alloc.feed].quota);
 
-  // A line whose grant queue is full is refused as full, and so is every
-  // request before the sweep ends.
-  assign too_full = (SUM_W'(available) < floor_cells) || !grant_room[decide_store_alloc.line] || !init_done;
-  assign grant = decide_store_alloc.valid && !over_quota && !too_full;
+  // A refusal that only keeps the reserve is not reported as full, because
+  // the decision unit declares a gap lost on a full store and the reserve is
+  // there for the packet that fills it. A line whose grant queue is full is
+  // refused as full, and so is every request before the sweep ends.
+  assign below_floor = SUM_W'(available) < floor_cells;
+  assign too_full = (SUM_W'(available) < request_cells) || !grant_room[decide_store_alloc.line] || !init_done;
+  assign grant = decide_store_alloc.valid && !over_quota && !below_floor && !too_full;
 
   always_comb begin
     grant_push = '0;

@@ -122,8 +122,7 @@ module gft_feed_store_checker
 
   a_grant_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      store_decide_alloc.valid |-> store_decide_alloc.grant != (store_decide_alloc.refuse_quota
-      || store_decide_alloc.refuse_full))
+      store_decide_alloc.grant |-> !store_decide_alloc.refuse_quota && !store_decide_alloc.refuse_full)
   else $error("gft_feed_store: answer both grants and refuses");
 
   // Handshakes

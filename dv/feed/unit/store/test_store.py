@@ -166,7 +166,7 @@ class StoreBench:
         self.step_count = 0
         self.alloc_turn = 0
         self.read_driving = None
-        self.counts = {"granted": 0, "refused_quota": 0, "refused_full": 0, "stored_good": 0,
+        self.counts = {"granted": 0, "refused_quota": 0, "refused_full": 0, "refused_reserve": 0, "stored_good": 0,
                        "stored_bad": 0, "words_read": 0, "chains_read": 0, "chains_freed": 0}
 
     def give_back(self, feed, cells):
@@ -178,8 +178,8 @@ class StoreBench:
         quota = self.feed_cells[feed] + cells > self.quota[feed]
         room = len(self.lines[line].granted) < GRANT_QUEUE
         floor = cells if covers else cells + RESERVE
-        full = self.available < floor or not room
-        return (not quota and not full, quota, full)
+        full = self.available < cells or not room
+        return (not quota and not full and self.available >= floor, quota, full)
 
     def new_packet(self, line, feed=None, length=None, good=None, covers=None):
         if length is None:
@@ -429,7 +429,7 @@ class StoreBench:
 
             self.deferred.append(take)
         else:
-            self.counts["refused_quota" if quota else "refused_full"] += 1
+            self.counts["refused_quota" if quota else "refused_full" if full else "refused_reserve"] += 1
             line = self.lines[packet.line]
             line.hold_until = self.step_count + packet.word_count + self.random.randint(*self.gap_range)
 
@@ -611,12 +611,13 @@ async def test_quota_and_reserve(dut):
     for _ in range(400):
         await bench.step(traffic=False)
     assert bench.available == RESERVE + 5
-    await ask(0, 3, 6, False, (False, False, True))
+    # A refusal that only keeps the reserve is neither quota nor full
+    await ask(0, 3, 6, False, (False, False, False))
     await ask(0, 3, 5, False, (True, False, False))
     for _ in range(100):
         await bench.step(traffic=False)
     # Only a packet that covers expected may use the reserve, down to no cell
-    await ask(1, 4, 1, False, (False, False, True))
+    await ask(1, 4, 1, False, (False, False, False))
     await ask(1, 4, 12, True, (True, False, False))
     for _ in range(300):
         await bench.step(traffic=False)
@@ -624,7 +625,7 @@ async def test_quota_and_reserve(dut):
     await ask(1, 4, 1, True, (False, False, True))
 
     # Both refusals at once
-    await ask(0, 0, 1, False, (False, True, True))
+    await ask(0, 0, 1, True, (False, True, True))
     bench.reading = True
     await bench.drain()
 
