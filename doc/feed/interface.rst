@@ -145,8 +145,11 @@ UDP and a UDP length that fits the IPv4 total length and holds at least the
 * the unicast response address (``LOCAL_IP``, ``LOCAL_PORT``) with the
   MoldUDP64 session of a feed (an answer from the retransmission server).
 
-The lowest-numbered matching feed takes the packet. The destination MAC
-address is not checked. The UDP payload is the MoldUDP64 packet:
+The lowest-numbered matching feed takes the packet, and a group match is
+taken before a match on the unicast response address. The destination MAC
+address, the VLAN identifier and the IPv4 flags other than the fragment bits
+are not checked. A UDP length above 1480 bytes, whose payload could not fit a
+standard frame, counts as a length error. The UDP payload is the MoldUDP64 packet:
 
 .. list-table::
    :header-rows: 1
@@ -233,7 +236,13 @@ The messages of one packet are delivered together, framed by one transfer with
 this transfer is cancelled and the strategy must undo what it did on them.
 When no message is open at the point the packet is found bad, the
 ``packet_end`` and ``packet_bad`` flags come on one extra transfer with
-``tkeep`` zero and ``tlast``, which carries no message. A cancelled packet's
+``tkeep`` zero and ``tlast``, which carries no message. Its ``seq`` is the
+packet's sequence number plus the number of message blocks whose length field
+had arrived. When a packet's data ends inside a message (a frame cut short),
+that message's next transfer is replaced by a closing transfer with ``tkeep``
+zero, ``tlast``, ``packet_end``, ``packet_bad`` and the message's own
+``seq``, and ``packet_start`` too if it was the packet's first delivered
+message. A cancelled packet's
 messages come again later from another copy, or are covered by a gap marker.
 
 Per feed, once cancelled packets are removed, the stream holds every message
@@ -251,7 +260,8 @@ block that runs past the payload, fewer bytes than the count needs, or bytes
 left after the last message) is an exchange-side fault that both copies
 share. It is cancelled like a bad packet, followed by a gap marker for the
 messages it should have delivered, counted (``OUT_MALFORMED``) and raises
-``IRQ_STATUS.MALFORMED``. The feed then moves on.
+``IRQ_STATUS.MALFORMED``. The feed then moves on, and a later packet of the
+same front chain delivers only messages above the malformed packet's range.
 
 Arbitration and recovery
 ------------------------
@@ -288,8 +298,9 @@ End of a cut-through packet
 A good cut-through packet moves ``expected`` past its last message, and its
 standby copy, if any, is freed. A bad one is cancelled on the stream
 (``DECIDE_BAD_PACKET``), ``expected`` stays, and the standby copy takes its
-place as the front chain. With no standby copy the feed waits for the other
-line or a request as for any gap.
+place as the front chain, or is freed if a front chain has formed in the
+meantime. With neither the feed waits for the other line or a request as for
+any gap.
 
 End of a stored packet
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -297,23 +308,33 @@ End of a stored packet
 A stored packet that ends bad is freed. One that ends good is judged against
 the feed's state at that time:
 
-* It overlaps only the range being cut through: it becomes the standby copy,
-  or is freed if there is one.
-* It has nothing new: it is freed.
-* It continues the front chain (``seq <= front_end < seq + count``), or it
-  covers ``expected`` and there is no front chain: it joins or starts the
-  front chain.
-* It lies above ``expected``: it starts the held chain, is appended to it
-  (``seq <= held_end < seq + count``) or put in front of it
-  (``seq < held_start <= seq + count``). Anything else is freed and counted
-  (``DECIDE_NOT_ADJACENT``), and the gap request later covers it.
+The cases are tried in this order:
 
-When the front chain reaches the held chain, the two join
-(``DECIDE_CHAIN_JOIN``). A front chain is delivered as soon as nothing of the
-feed is being cut through, ahead of later live packets of that feed, and its
-messages below ``expected`` and those already delivered are skipped. So
-overlapping packets, server answers with other boundaries and late copies all
-come out once.
+#. It overlaps only the range being cut through (``expected < seq + count <=
+   claim_end``): it becomes the standby copy if it covers ``expected`` and
+   there is no standby copy yet, and is freed otherwise.
+#. It has nothing new: it is freed.
+#. It covers ``expected`` and there is no front chain: it starts the front
+   chain.
+#. It continues the front chain (``seq <= front_end < seq + count``), whether
+   or not it covers ``expected``: it is appended to it.
+#. It lies above ``expected``: it starts the held chain, is appended to it
+   (``seq <= held_end < seq + count``) or put in front of it
+   (``seq < held_start <= seq + count``, and the held chain then ends at the
+   larger end).
+#. Anything else is freed and counted (``DECIDE_NOT_ADJACENT``), and the gap
+   request later covers it.
+
+When the front chain reaches ``held_start``, the held chain is joined behind
+it and the front chain ends at the larger of the two ends
+(``DECIDE_CHAIN_JOIN``). When ``expected`` reaches ``held_start`` with no
+front chain, the held chain becomes the front chain, or is freed if it ends at
+or below ``expected``. A front chain is delivered as soon as nothing of the
+feed is being cut through, ahead of later live packets of that feed. Its
+messages below ``expected`` are skipped, and so are those at or below the
+highest message already delivered from the chain by a packet that was not
+cancelled. So overlapping packets, server answers with other boundaries and
+late copies all come out once.
 
 Gaps and requests
 ~~~~~~~~~~~~~~~~~
@@ -328,9 +349,15 @@ line. If the gap is still open, a request for ``[expected, gap_end)``, cut to
 request, up to ``REQUEST_TRIES`` requests. When the last wait ends without
 progress, the gap is declared lost: a gap marker for ``[expected, gap_end)``
 is sent, ``expected`` moves to ``gap_end``, ``DECIDE_GAP_LOST`` counts, and
-``IRQ_STATUS.GAP_LOST`` is raised. Any rise of ``expected`` restarts the wait
-from ``GAP_WAIT`` with no request counted. A gap that closes counts
-``DECIDE_GAP_FILLED``. A feed has at most one request outstanding.
+``IRQ_STATUS.GAP_LOST`` is raised, and the held chain becomes the front
+chain. Only a rise of ``expected`` restarts the wait from ``GAP_WAIT`` and
+clears the count of requests. A copy in flight or a front chain that closes
+the gap for a time keeps both, so a line that keeps delivering bad copies of
+the missing range cannot hold off the declaration. A gap that closes counts
+``DECIDE_GAP_FILLED``. A request is never sent for an empty range, and a
+feed has at most one request outstanding. A heartbeat changes the feed only
+at its good end, and the range of a packet that ends bad never sets a gap's
+end.
 
 A request is a MoldUDP64 request packet: the feed's session, the first
 sequence number and the count, sent by UDP from ``LOCAL_IP``:``LOCAL_PORT`` to
@@ -350,9 +377,11 @@ ceil(length / 128) cells. It is refused when the feed's stored and reserved
 cells plus its own would pass ``FEED_QUOTA``, or when it does not cover
 ``expected`` and would leave fewer than 12 free cells (one maximum-length
 packet, kept for packets that fill a gap), or when too few cells are free.
-A refusal for a feed with an open gap, or for a packet above ``expected``,
-declares that gap lost at once, and ``IRQ_STATUS.STORE_FULL`` is raised by
-every refusal. The store covers about 20 µs of a full 25G line, which bounds
+A refusal at the quota or for too few free cells, for a feed with an open
+gap or for a packet above ``expected``, declares that gap lost at once. A
+refusal that only keeps the reserve declares nothing, because the reserve is
+there for the packet that fills the gap. ``IRQ_STATUS.STORE_FULL`` is raised
+by every refusal. The store covers about 20 µs of a full 25G line, which bounds
 the skew between lines that is absorbed at full load.
 
 Session end

@@ -1,0 +1,120 @@
+Feed handler design review
+==========================
+
+The feed handler's plan was reviewed before design work by a reviewer who had
+no part in it, working concrete cases through it in ordinary operation, at
+limits, errors and mode changes, and against its budgets. Rows FD-01 to FD-05
+are that review's findings. Rows RM-1 to RM-4 are counterexamples that the
+route and link model found in the rules as first written (see the feed
+handler's protocol models document). Rows FS-1 and FS-2 are faults of the plan
+that came up while the store and parser were designed. Top-level tests are in
+``dv/feed/top`` and unit tests in ``dv/feed/unit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FD-01
+     - Line A's copy of [10,20) is cut through, B's good copy arrives 3
+       cycles later and is dropped as a duplicate of the claimed range, and
+       A's FCS then fails. The range is lost although B delivered it.
+     - high
+     - A copy that overlaps only the range in flight is stored as the
+       feed's standby copy, freed if the copy in flight ends good and made
+       deliverable if it ends bad.
+     - ``test_fd01_standby``, at 25G and 10G
+   * - FD-02
+     - With a 64-bit aligned output, 17-byte messages need 3 output words per
+       19 line bytes, so at line rate the FIFO and then the store fill and
+       gaps are declared with no loss on either line.
+     - high
+     - Message stream, elastic FIFO and splitter are 128 bits wide.
+     - ``test_fd02_throughput``; unit test ``test_out.test_full_rate``
+   * - FD-03
+     - A loses [10,15) and [15,20), A's [20,25) is held, and B's [10,15)
+       arrives stored while the output serves another feed. It is neither
+       appended nor prepended to the held chain, so it is freed and
+       requested again although B delivered everything.
+     - high
+     - A front chain that starts at or below ``expected`` beside the held
+       chain above the gap, joined in one step when they meet.
+     - ``test_fd03_chains``
+   * - FD-04
+     - Route requests for copies of one range from both lines in consecutive
+       cycles. B's 64-bit compare runs before A's state write, so both are cut
+       through and the range is delivered twice.
+     - medium
+     - An interlock: a decision on a feed that an earlier decision in the
+       pipeline has touched waits until that state is written.
+     - Decision-pipeline model; ``test_fd04_offsets``; unit test of the
+       decision unit at every offset 0 to 4
+   * - FD-05
+     - Requests go to line A and A's receive fibre is cut. A sends remote
+       fault and lets no frame out, so every request for a loss on B is
+       stuck until the gap is declared.
+     - medium
+     - A request uses the configured line only while it has no local or
+       remote fault, retries alternate lines, and frames queued for a
+       faulted line are flushed and counted.
+     - ``test_fd05_request_line``; unit tests
+       ``test_request.test_line_choice``,
+       ``test_tx_faults.test_local_fault_flush``
+   * - RM-1
+     - B's [1,2) is held while A's [0,1) is in flight. A's copy ends good and
+       moves ``expected`` to ``held_start`` with no front chain, so the feed
+       opens an empty gap and after the wait requests zero messages.
+     - medium
+     - When ``expected`` reaches ``held_start`` with no front chain, the held
+       chain becomes the front chain, or is freed if it ends at or below
+       ``expected``.
+     - Route model; ``test_rm_cases``
+   * - RM-2
+     - A stored packet that continues the front chain but does not cover
+       ``expected`` is freed as not adjacent, and is requested again or
+       marked lost.
+     - medium
+     - A stored packet with ``seq <= front_end < seq + count`` is appended to
+       the front chain whether or not it covers ``expected``.
+     - Route model; ``test_rm_cases``
+   * - RM-3
+     - A server answer [0,2) is cut through, B's [1,2) becomes the standby
+       copy, and the answer ends bad. The standby copy becomes the front
+       chain and message 1 is delivered with no marker for message 0.
+     - high
+     - A copy in the range in flight is the standby copy only if it covers
+       ``expected``. At a bad end the standby copy becomes the front chain,
+       or is freed if a front chain has formed.
+     - Route model; ``test_rm_cases``
+   * - RM-4
+     - A cut-through copy ends bad and a stored copy of the same range
+       follows. If the splitter counted the cancelled messages as delivered,
+       it would skip the good copy.
+     - high
+     - A chain's skip point moves only with messages of packets that are not
+       cancelled, and a cut-through packet's messages never move it.
+     - Route model; unit test ``test_out.test_live_verdicts``;
+       ``test_rm_cases``
+   * - FS-1
+     - The store's slot scheme gave each writer one RAM slot in four. A
+       packet's partial last RAM word and back-to-back short packets fill RAM
+       words faster than that, and the reader cannot send a word a cycle for
+       short packets.
+     - medium
+     - Each slot is lent to another claimant when its own is idle, the spare
+       slot goes first to a writer with two words queued, and each writer
+       queues up to four RAM words.
+     - Unit tests ``test_store.test_random_25g_back_to_back``,
+       ``test_store.test_random_25g``
+   * - FS-2
+     - A UDP length above 1480 wraps the 11-bit payload length, so a short
+       frame with a UDP length of 2100 asks for a 52-byte packet and the
+       store's reserve no longer covers one packet.
+     - low
+     - A UDP length above 1480 is a length error and the frame is dropped
+       and counted.
+     - Unit test ``test_parse.test_reject_reasons``
