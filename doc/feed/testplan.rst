@@ -1,0 +1,223 @@
+Feed handler top-level test plan
+================================
+
+The top-level tests drive ``gft_feed`` at its ports only. Every expected value
+comes from the exchange model and a transaction-level reference model written
+from the feed handler interface specification. The 64b/66b codec and the
+scrambler are the engine's testbench models of IEEE 802.3 Clause 49, scapy
+reads the request frames and checks their checksums, and ``zlib.crc32``
+checks every FCS. Nothing is taken from the design's output.
+
+Environment
+-----------
+
+The environment is the Python package ``dv/feed/top/env``. One coroutine
+advances the clock and does all per-cycle work for both lines, the message
+stream and the host ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Job
+   * - Line driver
+     - One per receive line. Frames wait in a queue with a due cycle and
+       leave back to back with the 12-byte minimum gap, starting in lane 0 or
+       4. Blocks are presented every cycle at 25G and on two cycles in five
+       at 10G, cut from a bit stream at an offset that follows the slips, so
+       lock is found from any start. Per line it injects bad sync headers,
+       bit errors, random blocks (loss of lock), local- or remote-fault
+       ordered sets, FCS errors, frames truncated with a good FCS and frames
+       aborted with an error block. It notes the cycle in which each block of
+       a frame is presented and whether the line damaged it.
+   * - Line monitor
+     - One per transmit line. Takes the block after each request,
+       descrambles and decodes it, checks the block-type sequence and passes
+       it through the Clause 49 receive state machine and a MAC that checks
+       preamble and FCS. Counts the fault ordered sets sent.
+   * - Exchange model
+     - Eight feeds, each with its own session, groups and ports on both
+       lines, sequence numbers from 1, and message contents that name feed
+       and sequence number. It builds data packets, heartbeats and session
+       ends, and the publisher sends each packet on both lines at its
+       exchange time plus a per-line offset (the skew), with per-line rates of
+       loss, FCS errors, truncation and aborts, at a set share of the line
+       rate.
+   * - Retransmission server
+     - Answers each request frame with ordinary packets to our unicast
+       address and port, on the line the request came on. Answers can have
+       the requested boundaries or other ones (an earlier start and random
+       splits), come after a set delay or late, or not at all, and a share of
+       requests can be ignored.
+   * - Message-stream monitor
+     - Drives ``tready`` always, at random or in a fixed pattern, checks that
+       a held transfer does not change and records every transfer.
+   * - Host ports
+     - A sender of host frames with their line and a receiver with its own
+       ``tready`` policy that checks ``tkeep`` and the line tag.
+   * - Registers
+     - AXI4-Lite reads and writes, with the register map read from the
+       register header.
+   * - Reset helper
+     - Resets the block in mid-traffic while the lines run on, checks that
+       every output is idle in reset, and starts an access in the first
+       cycle after it.
+
+Reference model and scoreboard
+------------------------------
+
+The scoreboard rebuilds messages and markers from the transfers, checking the
+stream rules on the way: ``tkeep`` contiguous from lane 0 and full before the
+last transfer, the first byte in lane 0, ``tuser`` constant inside a group,
+gap markers of one transfer with ``tkeep`` 0x00FF and a non-zero count,
+session-end markers with ``tkeep`` zero, no packet flags on markers, and
+``packet_start`` and ``packet_end`` paired with messages only in between.
+It then removes every packet whose ``packet_end`` transfer has
+``packet_bad``, all its messages from its ``packet_start`` on.
+
+Per feed the rest must walk the exchange's sequence numbers from the
+feed's starting ``expected`` to the exchange's last one: each message once,
+in order and byte-exact, each gap marker starting at the next sequence
+number due, and a session-end marker exactly where the exchange ended the
+session. A host command that moves ``expected`` is noted with its cycle, and
+the walk accepts the jump once after it.
+
+A gap marker may only cover messages of which no good copy reached the block
+from either line or the server well before the marker (2,000 cycles unless a
+test says otherwise), taken from what the line drivers sent and whether the
+line damaged it. Tests with quota pressure allow such gaps only when
+``DECIDE_NO_CELLS`` shows refusals. Every request frame is checked for its
+addresses, ports, TTL 64, checksums, VLAN tag, a known session and a count
+from 1 to ``REQUEST_MAX``, and for not asking for a message that came good
+well before it. Latency is the cycle of a message's last transfer less the
+presentation cycle of the block that holds its last byte, and for a packet's
+last message the block that holds the FCS's last byte.
+
+Tests
+-----
+
+Every module runs at 25G and at 10G unless its name says one speed. Timers
+are shortened through ``TICK_PERIOD`` (40 cycles a tick) where a test waits
+on the gap timers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - What it checks
+   * - ``test_inorder``
+     - Loss-free traffic of 1- to 300-byte messages, B 3 µs behind A: every
+       packet cut through from A, no gap, request or cancel, latency at 25G.
+   * - ``test_arbitration``
+     - A ahead and B ahead by 4 µs, with loss and FCS errors on the leading
+       line only: every message once, no gap marker and no request.
+   * - ``test_fd01``
+     - Both lines 2 to 5 cycles apart, FCS error or truncation on the copy cut
+       through: the cancelled packet shows, then every message once, no
+       request (FD-01).
+   * - ``test_fd02``
+     - 25G back-to-back packets of 12-, 17- and 25-byte messages and a 12 to
+       512 mix on both lines: no store refusal, gap or request (FD-02).
+   * - ``test_fd03``
+     - A loses [10,15) and [15,20) with [20,25) held and B 10 µs behind: no
+       request and a chain join. Both lines lose them and the server answers
+       with other boundaries: no gap marker (FD-03).
+   * - ``test_fd04``
+     - Copies of one feed from both lines at offsets 0 to 4 cycles, either
+       line first: no duplicate, no cancel, no request (FD-04).
+   * - ``test_fd05``
+     - Request line A with loss of lock, or receiving remote fault, and loss
+       on B: every request goes out on B and the gaps fill. A sends
+       remote-fault sets only for its local fault (FD-05).
+   * - ``test_chains``
+     - Held packets above losses on A with a stray packet that fits no chain,
+       filled from B: a chain join and no request. Mixed losses on both lines
+       with B ahead.
+   * - ``test_heartbeat``
+     - A loss at a feed's tail shown only by heartbeats: requested and filled,
+       or with a silent server a gap marker for exactly the lost range.
+   * - ``test_requests``
+     - A retry after an ignored request goes on the other line, a silent
+       server gives one gap marker after three requests on lines A, B, A with
+       ``GAP_LOST`` and the interrupt, ``REQUEST_MAX`` of 3 caps every
+       request, and answers after the last try leave one gap marker.
+   * - ``test_store``
+     - A quota of 8 cells refuses packets, declares the gap lost and raises
+       ``STORE_FULL``. Four feeds holding packets fill the store while a
+       fifth feed's gap is still filled through the reserve.
+   * - ``test_session``
+     - Packets of another session dropped and counted, ``SESSION_MISMATCH``
+       and its interrupt and clear. A session end gives its marker, and the
+       feed drops packets until it is enabled again.
+   * - ``test_commands``
+     - ``DISABLE`` and ``ENABLE``, ``SET_EXPECTED`` forward and back, and
+       ``LEARN`` in mid-traffic: the stream jumps once where the command
+       says, and the feed ends at the exchange's next sequence number.
+   * - ``test_malformed``
+     - A good packet on both lines whose last block runs past the payload,
+       whose last block is missing, or with bytes after its last block: the
+       packet is cancelled, one gap marker covers its messages,
+       ``OUT_MALFORMED`` counts and ``MALFORMED`` is raised.
+   * - ``test_host``
+     - Non-feed frames on both lines reach the host with their line, a bad
+       frame does not, host frames go out on their line padded to 60 bytes,
+       a 1,519-byte frame is dropped and counted and an empty one is dropped.
+       A host that stops reading loses whole frames, counted.
+   * - ``test_faults``
+     - Loss of lock, high BER, received local fault and received remote fault
+       on either line in mid-traffic: no gap and no request, the link
+       interrupt, the line counters, remote-fault sets on a local fault, and
+       the line comes back.
+   * - ``test_reset``
+     - Reset in mid-traffic, outputs idle in reset, an ID read started in the
+       first cycle after it, a write right after it, reset values of the feed
+       state, and a clean restart.
+   * - ``test_backpressure``
+     - Random and fixed ``tready`` patterns with losses on A.
+   * - ``test_targets``
+     - The latency, throughput and skew targets at 25G, each printed.
+   * - ``test_random``, ``test_random_10g``
+     - 20,000 packets per line over 8 feeds at 25G (4,000 at 10G), random loss,
+       FCS errors, truncation and aborts per line, 2 µs skew, heartbeats, a
+       server with other boundaries that ignores one request in five, a
+       feed quota of 40 cells and random ``tready``: the stream equals the
+       exchange's with gap markers only where no copy came, and the store
+       ends empty.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Where it is hit
+   * - Cut-through packet cancelled, standby copy used
+     - ``test_fd01`` (``DECIDE_BAD_PACKET``, ``DECIDE_STANDBY_USED``)
+   * - Cancel transfer with no open message
+     - ``test_fd01`` truncation cases, ``test_random``
+   * - Held chain joined by the front chain
+     - ``test_fd03``, ``test_chains`` (``DECIDE_CHAIN_JOIN``)
+   * - Stored packet fitting no chain
+     - ``test_chains`` (``DECIDE_NOT_ADJACENT``)
+   * - Request retry on the other line, gap declared lost
+     - ``test_requests``
+   * - Request line in local or remote fault
+     - ``test_fd05``
+   * - Store refusal by quota and by a full store
+     - ``test_store``, ``test_random``
+   * - Heartbeat above ``expected``
+     - ``test_heartbeat``, ``test_random``
+   * - Session mismatch, session end
+     - ``test_session``
+   * - Malformed packet
+     - ``test_malformed`` (``OUT_MALFORMED``)
+   * - Every host command in mid-traffic
+     - ``test_commands``
+   * - ``tready`` low with a transfer waiting
+     - ``test_backpressure``, ``test_random``
+   * - Route requests for one feed 0 to 4 cycles apart
+     - ``test_fd04``

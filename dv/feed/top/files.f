@@ -1,0 +1,1 @@
+-f rtl/gft_feed_sim.f

@@ -1,0 +1,84 @@
+"""Packets of another session are dropped; a session end ends the feed until it is enabled again."""
+
+import cocotb
+
+from env import exchange as ex
+from env import regs
+from env.scenario import close_feeds, expect, finish, setup
+
+
+async def run_mismatch(dut, speed_25g):
+    bench, board = await setup(dut, "session_mismatch", speed_25g)
+    await bench.write(regs.IRQ_MASK, regs.IRQ_SESSION_MISMATCH)
+    exchange = bench.exchange
+    publish = bench.publisher.publish
+    publish(exchange.packet(3, [80] * 3), fates=("good", "good"))
+    stranger = ex.Exchange(exchange.rng, generation=9)
+    wrong = stranger.packet(3, [80] * 3)
+    wrong.seq = exchange.feeds[3].next_seq
+    for line in (0, 1):
+        bench.drivers[line].send(stranger.frame(wrong, line), due=bench.publisher.time + 100 * line,
+                                 packet=None, source="other")
+    bench.publisher.wait(400)
+    publish(exchange.packet(3, [80] * 3), fates=("good", "good"))
+    close_feeds(bench, feeds=[3])
+    summary, counters = await finish(bench, board, feeds=[3])
+    expect(bench, counters["DECIDE_SESSION_MISMATCH"] == 2,
+           f"DECIDE_SESSION_MISMATCH {counters['DECIDE_SESSION_MISMATCH']}")
+    mismatch = await bench.read(regs.SESSION_MISMATCH)
+    expect(bench, mismatch == 1 << 3, f"SESSION_MISMATCH {mismatch:#x}")
+    status = await bench.read(regs.IRQ_STATUS)
+    expect(bench, status & regs.IRQ_SESSION_MISMATCH, f"IRQ_STATUS {status:#x}")
+    expect(bench, bench.irq_level == 1, "interrupt output low")
+    await bench.write(regs.SESSION_MISMATCH, 1 << 3)
+    mismatch = await bench.read(regs.SESSION_MISMATCH)
+    expect(bench, mismatch == 0, f"SESSION_MISMATCH {mismatch:#x} after its clear")
+    bench.finish()
+
+
+async def run_end(dut, speed_25g):
+    bench, board = await setup(dut, "session_end", speed_25g, skew_us=1.0)
+    exchange = bench.exchange
+    publish = bench.publisher.publish
+    for _ in range(4):
+        publish(exchange.packet(7, [50] * 4))
+    publish(exchange.end_session(7), fates=("good", "good"))
+    end_seq = exchange.feeds[7].end_seq
+    # The exchange starts the next session; the feed must drop it until the host enables it.
+    late = exchange.feeds[7]
+    late.end_seq = None
+    stray = exchange.packet(7, [50] * 2)
+    publish(stray, fates=("good", "good"))
+    del late.messages[stray.seq]
+    del late.messages[stray.seq + 1]
+    late.next_seq = stray.seq
+    late.end_seq = end_seq
+    summary, counters = await finish(bench, board, feeds=[7])
+    expect(bench, counters["DECIDE_SESSION_END"] == 1, f"DECIDE_SESSION_END {counters['DECIDE_SESSION_END']}")
+    expect(bench, counters["DECIDE_DISABLED"] >= 2, f"DECIDE_DISABLED {counters['DECIDE_DISABLED']}")
+    state, _ = await bench.feed_state(7)
+    expect(bench, state & regs.STATE_ENDED, f"FEED_STATE {state:#x} without ENDED")
+    await bench.command(7, regs.CMD_ENABLE)
+    state, _ = await bench.feed_state(7)
+    expect(bench, not state & regs.STATE_ENDED and state & regs.STATE_ENABLED, f"FEED_STATE {state:#x} after ENABLE")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_mismatch_25g(dut):
+    await run_mismatch(dut, True)
+
+
+@cocotb.test()
+async def test_mismatch_10g(dut):
+    await run_mismatch(dut, False)
+
+
+@cocotb.test()
+async def test_end_25g(dut):
+    await run_end(dut, True)
+
+
+@cocotb.test()
+async def test_end_10g(dut):
+    await run_end(dut, False)
