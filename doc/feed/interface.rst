@@ -236,9 +236,9 @@ The messages of one packet are delivered together, framed by one transfer with
 this transfer is cancelled and the strategy must undo what it did on them.
 When no message is open at the point the packet is found bad, the
 ``packet_end`` and ``packet_bad`` flags come on one extra transfer with
-``tkeep`` zero and ``tlast``, which carries no message. Its ``seq`` is the
-packet's sequence number plus the number of message blocks whose length field
-had arrived. When a packet's data ends inside a message (a frame cut short),
+``tkeep`` zero and ``tlast``, which carries no message. It has ``kind`` 0,
+the packet's feed, and as ``seq`` the packet's sequence number plus the number
+of message blocks whose length field had arrived. When a packet's data ends inside a message (a frame cut short),
 that message's next transfer is replaced by a closing transfer with ``tkeep``
 zero, ``tlast``, ``packet_end``, ``packet_bad`` and the message's own
 ``seq``, and ``packet_start`` too if it was the packet's first delivered
