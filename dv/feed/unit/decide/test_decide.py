@@ -1,0 +1,574 @@
+"""Decision unit against the rule model, with models of the lines, store, output and requests."""
+
+import random
+
+import cocotb
+
+from decide_bench import CLOCK_PS, DecideBench, Packet
+from decide_model import (CMD_DISABLE, CMD_ENABLE, CMD_LEARN, CMD_SET_EXPECTED, CUT, DATA, DROP,
+                          END, EVENT_NAMES, FEEDS, GAP_NONE, GAP_REQUEST, GAP_WAIT, HEARTBEAT,
+                          OUT_CHAIN, OUT_CUT, OUT_END, OUT_GAP, STORE, RuleModel)
+
+
+def watchdog(cycles):
+    """Fail a test that runs past its cycle budget."""
+    return cocotb.test(timeout_time=cycles * CLOCK_PS, timeout_unit="ps")
+
+
+class Directed:
+    """Runs events one at a time through the unit and the model and compares them."""
+
+    def __init__(self, bench, model):
+        self.bench = bench
+        self.model = model
+        self.out = []
+        self.requests = []
+        self.tag = 0
+
+    def take(self, outputs):
+        self.out += outputs.out
+        self.requests += outputs.requests
+
+    async def host(self, feed, cmd, value=0):
+        self.bench.host(feed, cmd, value)
+        await self.bench.host_done()
+        self.take(self.model.host(feed, cmd, value))
+
+    async def enable(self, feed, expected=1):
+        await self.host(feed, CMD_ENABLE)
+        await self.host(feed, CMD_SET_EXPECTED, expected)
+        self.bench.strategy.next[feed] = expected
+
+    async def ask(self, line, packet):
+        bench, model = self.bench, self.model
+        outputs = model.route(line, packet.feed, packet.seq, packet.count, packet.kind,
+                              packet.session_ok, bench.output.cut_ready())
+        route = await bench.ask(line, packet)
+        if outputs.alloc:
+            answer = model.alloc_answer(line, route == STORE)
+            assert route == answer.route, f"route {route}, model {answer.route} for {vars(packet)}"
+            self.take(answer)
+        else:
+            assert route == outputs.route, f"route {route}, model {outputs.route} for {vars(packet)}"
+        self.take(outputs)
+        return route
+
+    async def end(self, line, packet, good=None):
+        good = packet.good if good is None else good
+        await self.bench.end(line, packet, good)
+        self.take(self.model.verdict(line, good))
+        if packet.route == STORE:
+            await self.bench.cycles(2)
+            self.tag += 1
+            self.take(self.model.stored(line, ("packet", self.tag), good))
+        await self.bench.cycles(12)
+
+    async def send(self, line, packet, good=None, gap=4):
+        route = await self.ask(line, packet)
+        await self.bench.cycles(gap)
+        await self.end(line, packet, good)
+        return route
+
+    async def timers(self, feed, waits):
+        """Wait out each timer expiry in turn, a few cycles past its setting."""
+        for wait in waits:
+            await self.bench.cycles(wait + 10)
+            self.take(self.model.timer(feed))
+        await self.bench.cycles(20)
+
+    def seen_out(self):
+        result = []
+        for command in self.bench.output.commands:
+            if command["op"] == OUT_GAP:
+                result.append((OUT_GAP, command["feed"], command["seq"], command["count"]))
+            else:
+                result.append((command["op"], command["feed"], command["seq"]))
+        return result
+
+    def compare(self, feeds=range(FEEDS)):
+        assert self.seen_out() == self.out, f"output commands {self.seen_out()}, model {self.out}"
+        assert self.bench.requests == self.requests, \
+            f"requests {self.bench.requests}, model {self.requests}"
+        for name in EVENT_NAMES:
+            if name.startswith("decide_"):
+                assert self.bench.counts[name] == self.model.counts[name], \
+                    f"{name}: {self.bench.counts[name]}, model {self.model.counts[name]}"
+        for feed in feeds:
+            seen = self.bench.state(feed)
+            for key, value in self.model.readback(feed).items():
+                assert seen[key] == value, f"feed {feed} {key}: {seen[key]}, model {value}"
+
+
+async def start(dut, seed=1, gap_wait=1000, request_wait=1000, **options):
+    bench = DecideBench(dut, seed=seed, gap_wait=gap_wait, request_wait=request_wait, **options)
+    await bench.reset()
+    await bench.cycles(4)
+    model = RuleModel(request_max=bench.request_max, request_tries=bench.request_tries)
+    return bench, Directed(bench, model)
+
+
+@watchdog(20000)
+async def test_cut_and_duplicates(dut):
+    """In-order packets are cut through and later copies are dropped as duplicates."""
+    bench, run = await start(dut)
+    await run.enable(0)
+    assert await run.send(0, Packet(0, 1, 2)) == CUT
+    assert await run.send(1, Packet(0, 1, 2)) == DROP
+    assert await run.send(1, Packet(0, 3, 3)) == CUT
+    assert await run.send(0, Packet(0, 2, 2)) == DROP
+    assert await run.send(0, Packet(0, 5, 2)) == CUT
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.next[0] == 7
+    bench.check_store_empty()
+
+
+@watchdog(20000)
+async def test_standby_copy(dut):
+    """A copy of the range in flight is kept as standby and used only when the cut copy ends bad."""
+    bench, run = await start(dut)
+    await run.enable(0, 10)
+    for bad in (False, True):
+        seq = bench.strategy.next[0]
+        first = Packet(0, seq, 10)
+        second = Packet(0, seq, 10)
+        assert await run.ask(0, first) == CUT
+        await bench.cycles(3)
+        assert await run.ask(1, second) == STORE
+        await bench.cycles(4)
+        await run.end(1, second)
+        assert bench.state(0)["standby"] == 1
+        await run.end(0, first, good=not bad)
+        await bench.settle()
+        assert bench.strategy.next[0] == seq + 10
+    run.compare()
+    assert bench.counts["decide_standby_used"] == 1
+    assert bench.counts["decide_bad_packet"] == 1
+    assert not bench.requests
+    bench.check_store_empty()
+
+
+@watchdog(60000)
+async def test_interlock_offsets(dut):
+    """Route requests for one range on both lines at every offset 0 to 4: one cut, one stored."""
+    bench, _ = await start(dut)
+    bench.host(2, CMD_ENABLE)
+    bench.host(2, CMD_SET_EXPECTED, 100)
+    await bench.host_done()
+    bench.strategy.next[2] = 100
+    seq = 100
+    for bad in (False, True):
+        for offset in range(5):
+            for first_line in (0, 1):
+                packets = [Packet(2, seq, 4), Packet(2, seq, 4)]
+                second_line = 1 - first_line
+                first_ask = cocotb.start_soon(bench.ask(first_line, packets[first_line]))
+                await bench.cycles(offset)
+                second_ask = cocotb.start_soon(bench.ask(second_line, packets[second_line]))
+                await first_ask
+                await second_ask
+                routes = sorted(packet.route for packet in packets)
+                assert routes == [CUT, STORE], f"offset {offset}: routes {routes}"
+                cut_line = 0 if packets[0].route == CUT else 1
+                await bench.cycles(3)
+                await bench.end(1 - cut_line, packets[1 - cut_line])
+                await bench.cycles(3)
+                await bench.end(cut_line, packets[cut_line], good=not bad)
+                await bench.settle()
+                seq += 4
+                assert bench.strategy.next[2] == seq, f"offset {offset}: stream at {bench.strategy.next[2]}"
+    assert bench.counts["decide_cut"] == 20
+    assert bench.counts["decide_standby_used"] == 10
+    bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_front_and_held_chains(dut):
+    """Line A loses two packets, its next is held, line B fills in stored while the output is busy."""
+    bench, run = await start(dut)
+    await run.enable(0, 10)
+    assert await run.send(0, Packet(0, 20, 5)) == STORE
+    assert bench.state(0)["held"] == 1
+    assert bench.state(0)["gap"] == GAP_WAIT
+    bench.output.block_cut = True
+    assert await run.send(1, Packet(0, 10, 5)) == STORE
+    assert await run.send(1, Packet(0, 15, 5)) == STORE
+    bench.output.block_cut = False
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.next[0] == 25
+    assert bench.counts["decide_chain_join"] >= 1
+    assert not bench.requests
+    bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_prepend_append_and_not_adjacent(dut):
+    """Held chain grows at both ends, a far packet is freed, the fill joins everything."""
+    bench, run = await start(dut)
+    await run.enable(0, 10)
+    assert await run.send(0, Packet(0, 20, 5)) == STORE
+    assert await run.send(0, Packet(0, 25, 5)) == STORE
+    assert await run.send(1, Packet(0, 16, 4)) == STORE
+    assert await run.send(1, Packet(0, 40, 5)) == STORE
+    assert await run.send(1, Packet(0, 22, 4)) == DROP
+    assert bench.state(0)["gap_end"] == 16
+    assert await run.send(0, Packet(0, 10, 6)) == CUT
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.next[0] == 30
+    assert bench.counts["decide_not_adjacent"] == 1
+    bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_gap_requests_and_loss(dut):
+    """A gap waits, asks REQUEST_TRIES times, then is declared lost and the held chain flows."""
+    bench, run = await start(dut, gap_wait=100, request_wait=150)
+    await run.enable(1, 1)
+    assert await run.send(0, Packet(1, 1, 2)) == CUT
+    assert await run.send(0, Packet(1, 5, 2)) == STORE
+    assert bench.state(1)["gap"] == GAP_WAIT
+    await run.timers(1, [100])
+    assert bench.state(1)["gap"] == GAP_REQUEST
+    await run.timers(1, [150, 150, 150])
+    await bench.settle()
+    run.compare()
+    assert [request[3] for request in bench.requests] == [0, 1, 2]
+    assert bench.strategy.gaps[1] == [(3, 2)]
+    assert bench.strategy.next[1] == 7
+    bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_gap_filled_by_answer(dut):
+    """A server answer with other boundaries fills the gap after the first request."""
+    bench, run = await start(dut, gap_wait=100)
+    await run.enable(1, 1)
+    assert await run.send(0, Packet(1, 1, 2)) == CUT
+    assert await run.send(0, Packet(1, 9, 2)) == STORE
+    await run.timers(1, [100])
+    assert bench.requests == [(1, 3, 6, 0)]
+    assert await run.send(0, Packet(1, 3, 3, answer=True)) == CUT
+    assert bench.state(1)["gap"] == GAP_WAIT
+    assert await run.send(1, Packet(1, 4, 5, answer=True)) == CUT
+    await bench.settle()
+    run.compare()
+    assert bench.counts["decide_gap_filled"] == 1
+    assert bench.strategy.next[1] == 11
+    assert not bench.strategy.gaps[1]
+    bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_request_cap(dut):
+    """A request covers at most REQUEST_MAX messages from expected."""
+    bench, run = await start(dut, request_max=5, request_tries=1, gap_wait=100, request_wait=150)
+    await run.enable(3, 1000)
+    assert await run.send(0, Packet(3, 1020, 2)) == STORE
+    await run.timers(3, [100, 150])
+    run.compare()
+    assert bench.requests == [(3, 1000, 5, 0)]
+    assert bench.strategy.gaps[3] == [(1000, 20)]
+
+
+@watchdog(40000)
+async def test_store_refusal(dut):
+    """A quota or full refusal while a gap is open declares it lost; without a gap it only drops."""
+    bench, run = await start(dut)
+    await run.enable(0, 1)
+    bench.store.refuse = lambda request: "quota"
+    assert await run.send(0, Packet(0, 1, 2)) == CUT
+    bench.output.block_cut = True
+    assert await run.send(0, Packet(0, 3, 2)) == DROP
+    bench.output.block_cut = False
+    bench.store.refuse = None
+    assert await run.send(0, Packet(0, 7, 2)) == STORE
+    assert bench.state(0)["gap"] == GAP_WAIT
+    bench.store.refuse = lambda request: "full"
+    assert await run.send(1, Packet(0, 9, 2)) == DROP
+    await bench.settle()
+    bench.store.refuse = None
+    run.compare()
+    assert bench.strategy.gaps[0] == [(3, 4)]
+    assert bench.counts["decide_no_cells"] == 2
+    bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_heartbeat_gap(dut):
+    """A heartbeat above expected opens a gap to its sequence number, which times out."""
+    bench, run = await start(dut, request_tries=1, gap_wait=100, request_wait=150)
+    await run.enable(4, 50)
+    assert await run.send(0, Packet(4, 50, 5)) == CUT
+    assert await run.send(1, Packet(4, 55, 0, kind=HEARTBEAT)) == DROP
+    assert bench.state(4)["gap"] == GAP_NONE
+    assert await run.send(1, Packet(4, 60, 0, kind=HEARTBEAT)) == DROP
+    assert bench.state(4)["gap"] == GAP_WAIT
+    assert await run.send(1, Packet(4, 62, 0, kind=HEARTBEAT)) == DROP
+    assert bench.state(4)["gap_end"] == 62
+    await run.timers(4, [100, 150])
+    run.compare()
+    assert bench.requests == [(4, 55, 7, 0)]
+    assert bench.strategy.gaps[4] == [(55, 7)]
+
+
+@watchdog(40000)
+async def test_session_checks(dut):
+    """Mismatched sessions and disabled feeds drop, count and pulse the sticky bit."""
+    bench, run = await start(dut)
+    await run.enable(5, 1)
+    assert await run.send(0, Packet(5, 1, 2, session_ok=False)) == DROP
+    assert await run.send(0, Packet(6, 1, 2)) == DROP
+    assert await run.send(1, Packet(5, 1, 0, kind=HEARTBEAT, session_ok=False)) == DROP
+    assert await run.send(0, Packet(5, 1, 2)) == CUT
+    await bench.settle()
+    run.compare()
+    assert bench.mismatch[5] == 2
+    assert bench.counts["decide_disabled"] == 1
+
+
+@watchdog(40000)
+async def test_session_end(dut):
+    """A session end delivers the front chain, marks the end and stops the feed until enabled."""
+    bench, run = await start(dut)
+    await run.enable(7, 1)
+    assert await run.send(0, Packet(7, 1, 3)) == CUT
+    assert await run.send(0, Packet(7, 6, 2)) == STORE
+    assert await run.send(1, Packet(7, 8, 0xFFFF, kind=END)) == DROP
+    await bench.settle()
+    assert bench.state(7)["ended"] == 1
+    assert await run.send(0, Packet(7, 8, 2)) == DROP
+    assert bench.strategy.ends[7] == [8]
+    await run.host(7, CMD_ENABLE)
+    await run.host(7, CMD_SET_EXPECTED, 20)
+    bench.strategy.next[7] = 20
+    assert await run.send(0, Packet(7, 20, 2)) == CUT
+    await bench.settle()
+    run.compare()
+    bench.check_store_empty()
+
+
+@watchdog(60000)
+async def test_host_commands(dut):
+    """Every host command in every feed state: idle, in flight, held with a gap, requested."""
+    bench, run = await start(dut, request_tries=2, gap_wait=100)
+    await run.enable(0, 1)
+    for command in (CMD_DISABLE, CMD_SET_EXPECTED, CMD_LEARN, CMD_ENABLE):
+        value = bench.strategy.next[0] + 100
+
+        # In flight: the command waits for the verdict
+        packet = Packet(0, bench.strategy.next[0], 2)
+        if bench.state(0)["enabled"] and not bench.state(0)["learning"]:
+            assert await run.ask(0, packet) == CUT
+            bench.host(0, command, value)
+            await bench.cycles(10)
+            assert bench.state(0)["command_pending"] == 1
+            await bench.end(0, packet)
+            run.take(run.model.verdict(0, True))
+            await bench.host_done()
+            run.take(run.model.host(0, command, value))
+            if command == CMD_SET_EXPECTED:
+                bench.strategy.next[0] = value
+            await run.host(0, CMD_ENABLE)
+            await run.host(0, CMD_SET_EXPECTED, bench.strategy.next[0])
+
+        # Held chain with a gap waiting, then with a request out
+        for wait in (0, 1):
+            seq = bench.strategy.next[0]
+            assert await run.send(1, Packet(0, seq + 5, 2)) == STORE
+            if wait:
+                await run.timers(0, [100])
+            await run.host(0, command, value)
+            if command == CMD_SET_EXPECTED:
+                bench.strategy.next[0] = value
+            await run.host(0, CMD_ENABLE)
+            await run.host(0, CMD_SET_EXPECTED, bench.strategy.next[0])
+            bench.check_store_empty()
+    await bench.settle()
+    run.compare()
+
+
+@watchdog(40000)
+async def test_learn(dut):
+    """LEARN takes expected from the first data packet and clears at its good verdict."""
+    bench, run = await start(dut)
+    await run.enable(2, 1)
+    await run.host(2, CMD_LEARN)
+    bench.strategy.next[2] = 500
+    assert await run.send(0, Packet(2, 500, 3), good=False) == CUT
+    assert bench.state(2)["learning"] == 1
+    assert await run.send(1, Packet(2, 500, 3)) == CUT
+    assert bench.state(2)["learning"] == 0
+    assert await run.send(0, Packet(2, 503, 1)) == CUT
+    await bench.settle()
+    run.compare()
+
+
+@watchdog(200000)
+async def test_random_traffic(dut):
+    """Random loss, bad packets, skew, heartbeats, refusals and backpressure on three feeds."""
+    bench = DecideBench(dut, seed=11, cells=48, gap_wait=30, request_wait=60, request_tries=2)
+    await bench.reset()
+    await random_run(bench, 11, packets=150, skew=6,
+                     must_hit=("decide_cut", "decide_store", "decide_duplicate",
+                               "decide_bad_packet", "decide_gap_lost", "decide_request"))
+
+
+@watchdog(200000)
+async def test_random_traffic_tight_store(dut):
+    """The same with a store of 16 cells, so refusals and lost gaps are frequent."""
+    bench = DecideBench(dut, seed=12, cells=16, gap_wait=30, request_wait=60, request_tries=1)
+    await bench.reset()
+    await random_run(bench, 12, packets=150, skew=40, refuse_chance=0.2,
+                     must_hit=("decide_cut", "decide_store", "decide_no_cells", "decide_gap_lost",
+                               "decide_request", "decide_heartbeat"))
+
+
+async def random_run(bench, seed, packets, skew, must_hit, refuse_chance=0.05):
+    rng = random.Random(seed)
+    feeds = (0, 3, 6)
+    for feed in feeds:
+        bench.host(feed, CMD_ENABLE)
+        bench.host(feed, CMD_SET_EXPECTED, 1)
+    await bench.host_done()
+    bench.output.ready_chance = 0.7
+    bench.request_ready_chance = 0.5
+    bench.store.refuse = lambda request: "quota" if rng.random() < refuse_chance else None
+    stream = {feed: [] for feed in feeds}
+    for feed in feeds:
+        seq = 1
+        for _ in range(packets // len(feeds)):
+            count = rng.randint(1, 4)
+            stream[feed].append((seq, count))
+            seq += count
+    order = [(feed, seq, count) for feed in feeds for seq, count in stream[feed]]
+    order.sort(key=lambda item: (item[1], rng.random()))
+
+    # Both lines follow one schedule of 30-cycle slots, line B behind by its skew
+    async def line(index, skew):
+        start = bench.cycle
+        for slot, (feed, seq, count) in enumerate(order):
+            while bench.cycle < start + 30 * slot + skew:
+                await bench.cycles(1)
+            if rng.random() < 0.1:
+                continue
+            if rng.random() < 0.04:
+                beat = Packet(feed, seq, 0, kind=HEARTBEAT)
+                await bench.ask(index, beat)
+                await bench.end(index, beat)
+                continue
+            packet = Packet(feed, seq, count, good=rng.random() > 0.08)
+            await bench.ask(index, packet)
+            await bench.cycles(rng.randint(1, 10))
+            await bench.end(index, packet)
+
+    lines = [cocotb.start_soon(line(0, 0)), cocotb.start_soon(line(1, rng.randint(0, skew)))]
+    for task in lines:
+        await task
+    bench.store.refuse = None
+    await bench.cycles(1500)
+    for feed in feeds:
+        final = stream[feed][-1][0] + stream[feed][-1][1]
+        assert bench.strategy.next[feed] <= final
+        state = bench.state(feed)
+        assert state["in_flight"] == 0
+    bench.dut._log.info("counts %s", {name: value for name, value in bench.counts.items() if value})
+    for name in must_hit:
+        assert bench.counts[name] > 0, f"random run never hit {name}"
+    bench.check_store_empty()
+
+
+@watchdog(20000)
+async def test_standby_must_cover_expected(dut):
+    """A copy inside the range in flight that does not cover expected is freed, not kept."""
+    bench, run = await start(dut)
+    await run.enable(0, 10)
+    cut = Packet(0, 10, 10)
+    inner = Packet(0, 15, 5)
+    assert await run.ask(0, cut) == CUT
+    assert await run.send(1, inner) == STORE
+    assert bench.state(0)["standby"] == 0
+    await run.end(0, cut, good=False)
+    await bench.settle()
+    assert bench.state(0)["front"] == 0
+    assert bench.strategy.next[0] == 10
+    assert await run.send(1, Packet(0, 10, 10)) == CUT
+    await bench.settle()
+    run.compare()
+    assert bench.counts["decide_not_adjacent"] == 1
+    bench.check_store_empty()
+
+
+@watchdog(20000)
+async def test_standby_joins_held(dut):
+    """A standby copy that becomes the front chain joins the held chain it reaches."""
+    bench, run = await start(dut)
+    await run.enable(0, 10)
+    cut = Packet(0, 10, 10)
+    assert await run.ask(0, cut) == CUT
+    assert await run.send(1, Packet(0, 10, 10)) == STORE
+    assert await run.send(1, Packet(0, 20, 5)) == STORE
+    assert bench.state(0)["standby"] == 1
+    assert bench.state(0)["held"] == 1
+    await run.end(0, cut, good=False)
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.next[0] == 25
+    assert bench.counts["decide_chain_join"] == 1
+    assert not bench.requests
+    bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_chains_while_in_flight(dut):
+    """Front chains built behind a packet in flight, second standby copies, a cut covering the
+    held chain, and a session end with a front chain and a stored packet still to come."""
+    bench, run = await start(dut)
+    await run.enable(0, 10)
+
+    # Front chain covers expected past the range in flight and grows
+    cut = Packet(0, 10, 2)
+    assert await run.ask(0, cut) == CUT
+    assert await run.send(1, Packet(0, 10, 5)) == STORE
+    assert await run.send(1, Packet(0, 15, 5)) == STORE
+    assert bench.state(0)["front"] == 1
+    await run.end(0, cut)
+    await bench.settle()
+    assert bench.strategy.next[0] == 20
+
+    # Second standby copy, then a bad cut with a front chain beside the standby
+    cut = Packet(0, 20, 2)
+    assert await run.ask(0, cut) == CUT
+    assert await run.send(1, Packet(0, 20, 2)) == STORE
+    assert await run.send(1, Packet(0, 20, 2)) == STORE
+    assert await run.send(1, Packet(0, 20, 5)) == STORE
+    await run.end(0, cut, good=False)
+    await bench.settle()
+    assert bench.strategy.next[0] == 25
+
+    # A cut that covers the whole held chain frees it
+    assert await run.send(1, Packet(0, 30, 5)) == STORE
+    assert bench.state(0)["held"] == 1
+    assert await run.send(0, Packet(0, 25, 15)) == CUT
+    assert bench.state(0)["held"] == 0
+
+    # Session end with a packet in flight and a front chain
+    cut = Packet(0, 40, 2)
+    assert await run.ask(0, cut) == CUT
+    assert await run.send(1, Packet(0, 40, 5)) == STORE
+    assert bench.state(0)["front"] == 1
+    assert await run.send(1, Packet(0, 60, 0xFFFF, kind=END)) == DROP
+    assert bench.state(0)["front"] == 0
+    await run.end(0, cut)
+
+    # Session end while a stored packet of the feed is still being written
+    await run.enable(1, 10)
+    late = Packet(1, 20, 2)
+    assert await run.ask(1, late) == STORE
+    assert await run.send(0, Packet(1, 30, 0xFFFF, kind=END)) == DROP
+    await run.end(1, late)
+    await bench.settle()
+    run.compare()
+    assert bench.state(0)["ended"] == 1
+    bench.check_store_empty()

@@ -1,0 +1,171 @@
+// Interlock, answer time, pending-event and handshake assertions for gft_feed_decide
+module gft_feed_decide_checker
+  import gft_feed_pkg::*;
+  import gft_feed_decide_pkg::*;
+#(
+    localparam int unsigned ROUTE_WAIT_MAX = 12
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input gft_feed_route_req_t [GFT_FEED_LINES-1:0] parse_decide_route_req,
+    input gft_feed_route_t     [GFT_FEED_LINES-1:0] decide_parse_route,
+    input gft_feed_verdict_t   [GFT_FEED_LINES-1:0] parse_decide_verdict,
+    // Only valid and the line matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gft_feed_alloc_req_t                      decide_store_alloc,
+    input gft_feed_alloc_t                          store_decide_alloc,
+    input gft_feed_stored_t    [GFT_FEED_LINES-1:0] store_decide_stored,
+    input gft_feed_out_cmd_t                        decide_out_cmd,
+    input gft_feed_request_t                        decide_request,
+    input decide_event_t                            s1_event,
+    input decide_event_t                            s2_event,
+    input decide_event_t                            s3_event,
+    input decide_feed_t        [GFT_FEED_FEEDS-1:0] feed_table,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                     out_decide_cmd_ready,
+    input logic                                     request_decide_ready,
+
+    input logic [GFT_FEED_LINES-1:0] route_pending,
+    input logic [GFT_FEED_LINES-1:0] verdict_pending,
+    input logic [GFT_FEED_LINES-1:0] stored_pending,
+    input decide_route_rec_t [GFT_FEED_LINES-1:0] route_rec,
+    input decide_store_rec_t [GFT_FEED_LINES-1:0] store_rec,
+    input logic [$clog2(DECIDE_OUT_PUSH+1)-1:0] out_push_count,
+    input logic [DECIDE_OUT_LEVEL_W-1:0] out_level,
+    input logic [$clog2(DECIDE_CHAIN_PUSH+1)-1:0] chain_push_count,
+    input logic [DECIDE_CHAIN_LEVEL_W-1:0] chain_level,
+    input logic record_valid,
+    input logic record_line
+);
+
+  // Interlock: no two decisions on one feed in stages 1 to 3
+  property stages_apart(logic first_valid, logic [GFT_FEED_W-1:0] first_feed, logic second_valid,
+                        logic [GFT_FEED_W-1:0] second_feed);
+    @(posedge clk) disable iff (!rst_n) first_valid && second_valid |-> first_feed != second_feed;
+  endproperty
+
+  a_interlock_12 :
+  assert property (stages_apart(s1_event.valid, s1_event.feed, s2_event.valid, s2_event.feed));
+  a_interlock_13 :
+  assert property (stages_apart(s1_event.valid, s1_event.feed, s3_event.valid, s3_event.feed));
+  a_interlock_23 :
+  assert property (stages_apart(s2_event.valid, s2_event.feed, s3_event.valid, s3_event.feed));
+
+  for (genvar line = 0; line < GFT_FEED_LINES; line++) begin : g_line
+    // Every route request is answered once, in time
+    a_route_answer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        parse_decide_route_req[line].valid |-> ##[1:ROUTE_WAIT_MAX] decide_parse_route[line].valid);
+
+    a_route_not_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        parse_decide_route_req[line].valid |-> !route_pending[line]);
+
+    a_verdict_not_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        parse_decide_verdict[line].valid |-> !verdict_pending[line]);
+
+    a_verdict_answered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        parse_decide_verdict[line].valid |-> route_rec[line].valid && route_rec[line].final_route);
+
+    a_stored_not_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        store_decide_stored[line].valid |-> !stored_pending[line]);
+
+    a_record_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        record_valid && record_line == line |-> !route_rec[line].valid);
+
+    // A stored pulse belongs to a STORE verdict of its line
+    a_stored_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        store_decide_stored[line].valid |-> ##[0:2] store_rec[line].valid);
+  end
+
+  // The store answers every cell request exactly one cycle later
+  a_alloc_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_store_alloc.valid |=> store_decide_alloc.valid);
+
+  // Output commands and requests hold until taken
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_out_cmd.valid && !out_decide_cmd_ready |=> decide_out_cmd.valid
+      && $stable(
+      decide_out_cmd
+  ));
+
+  a_request_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_request.valid && !request_decide_ready |=> decide_request.valid
+      && $stable(
+      decide_request
+  ));
+
+  // Queues never overflow
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(out_level) + 32'(out_push_count) <= DECIDE_OUT_DEPTH);
+
+  a_chain_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(chain_level) + 32'(chain_push_count) <= DECIDE_CHAIN_DEPTH);
+
+  // Feed table invariants
+  for (genvar feed = 0; feed < GFT_FEED_FEEDS; feed++) begin : g_feed
+    a_claim_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !feed_table[feed].in_flight |-> feed_table[feed].claim_end == feed_table[feed].expected);
+
+    a_standby_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        feed_table[feed].standby.valid |-> feed_table[feed].in_flight);
+
+    a_front_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        feed_table[feed].front.valid |-> feed_table[feed].expected < feed_table[feed].front_end);
+
+    a_held_above :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        feed_table[feed].held.valid |-> feed_table[feed].expected < feed_table[feed].held_start
+        && (!feed_table[feed].front.valid || feed_table[feed].front_end < feed_table[feed].held_start));
+
+    a_gap_at_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        feed_table[feed].held.valid && feed_table[feed].gap != GFT_FEED_GAP_NONE
+        |-> feed_table[feed].gap_end == feed_table[feed].held_start);
+  end
+
+endmodule
+
+bind gft_feed_decide gft_feed_decide_checker u_gft_feed_decide_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .parse_decide_route_req(parse_decide_route_req),
+    .decide_parse_route    (decide_parse_route),
+    .parse_decide_verdict  (parse_decide_verdict),
+    .decide_store_alloc    (decide_store_alloc),
+    .store_decide_alloc    (store_decide_alloc),
+    .store_decide_stored   (store_decide_stored),
+    .decide_out_cmd        (decide_out_cmd),
+    .decide_request        (decide_request),
+    .s1_event              (u_pipe.s1_event_q),
+    .s2_event              (u_pipe.s2_event_q),
+    .s3_event              (u_pipe.s3_event_q),
+    .feed_table            (feed_table),
+    .out_decide_cmd_ready  (out_decide_cmd_ready),
+    .request_decide_ready  (request_decide_ready),
+    .route_pending         (route_pending_q),
+    .verdict_pending       (verdict_pending_q),
+    .stored_pending        (stored_pending_q),
+    .route_rec             (route_rec_q),
+    .store_rec             (store_rec_q),
+    .out_push_count        (out_push_count),
+    .out_level             (out_level),
+    .chain_push_count      (chain_push_count),
+    .chain_level           (chain_level),
+    .record_valid          (record_valid),
+    .record_line           (done_event.line)
+);

@@ -1,0 +1,593 @@
+// Decision unit: owns the state of every feed and routes each packet while its
+// header is still arriving. Route requests, verdicts, stored pulses, gap
+// timers, deliveries and host commands wait here as pending events, and one
+// a cycle enters the decision pipeline, route requests first. The store's cell
+// answer comes two cycles after a STORE decision and completes the route.
+module gft_feed_decide
+  import gft_feed_pkg::*;
+  import gft_feed_decide_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input gft_feed_cfg_t regs_decide_cfg,
+    input logic          store_decide_init_done,
+
+    // Parsers
+    input  gft_feed_route_req_t [GFT_FEED_LINES-1:0] parse_decide_route_req,
+    output gft_feed_route_t     [GFT_FEED_LINES-1:0] decide_parse_route,
+    input  gft_feed_verdict_t   [GFT_FEED_LINES-1:0] parse_decide_verdict,
+
+    // Store
+    output gft_feed_alloc_req_t                      decide_store_alloc,
+    input  gft_feed_alloc_t                          store_decide_alloc,
+    input  gft_feed_stored_t    [GFT_FEED_LINES-1:0] store_decide_stored,
+    output gft_feed_chain_t                          decide_store_chain,
+
+    // Output unit
+    output gft_feed_out_cmd_t    decide_out_cmd,
+    input  logic                 out_decide_cmd_ready,
+    input  gft_feed_out_status_t out_decide_status,
+
+    // Requests
+    output gft_feed_request_t decide_request,
+    input  logic              request_decide_ready,
+
+    // Registers
+    input  gft_feed_host_cmd_t                      regs_decide_cmd,
+    output logic                                    decide_regs_cmd_ready,
+    output gft_feed_state_t    [GFT_FEED_FEEDS-1:0] decide_regs_state,
+    output gft_feed_events_t                        decide_regs_events
+);
+
+  localparam int unsigned OUT_PUSH_W = $clog2(DECIDE_OUT_PUSH + 1);
+  localparam int unsigned CHAIN_PUSH_W = $clog2(DECIDE_CHAIN_PUSH + 1);
+
+  // Pending line events and their records
+  logic                [      GFT_FEED_LINES-1:0]                     route_pending_q;
+  gft_feed_route_req_t [      GFT_FEED_LINES-1:0]                     route_req_q;
+  logic                [      GFT_FEED_LINES-1:0]                     verdict_pending_q;
+  logic                [      GFT_FEED_LINES-1:0]                     verdict_good_q;
+  logic                [      GFT_FEED_LINES-1:0]                     verdict_busy_q;
+  logic                [      GFT_FEED_LINES-1:0]                     stored_pending_q;
+  gft_feed_stored_t    [      GFT_FEED_LINES-1:0]                     stored_q;
+  logic                [      GFT_FEED_LINES-1:0]                     stored_busy_q;
+  decide_route_rec_t   [      GFT_FEED_LINES-1:0]                     route_rec_q;
+  decide_store_rec_t   [      GFT_FEED_LINES-1:0]                     store_rec_q;
+
+  // Pending feed events
+  logic                [      GFT_FEED_FEEDS-1:0]                     command_pending_q;
+  gft_feed_cmd_e       [      GFT_FEED_FEEDS-1:0]                     command_q;
+  logic                [      GFT_FEED_FEEDS-1:0][GFT_FEED_SEQ_W-1:0] command_value_q;
+  logic                [      GFT_FEED_FEEDS-1:0]                     lost_pending_q;
+  logic                [      GFT_FEED_FEEDS-1:0]                     mismatch_q;
+
+  // Pipeline view
+  decide_event_t                                                      select_event;
+  logic                [      GFT_FEED_FEEDS-1:0]                     feed_busy_early;
+  logic                [      GFT_FEED_FEEDS-1:0]                     feed_busy;
+  decide_feed_t        [      GFT_FEED_FEEDS-1:0]                     feed_table;
+  logic                [  DECIDE_OUT_LEVEL_W-1:0]                     out_reserved;
+  logic                [DECIDE_CHAIN_LEVEL_W-1:0]                     chain_reserved;
+  logic                                                               timer_in_pipe;
+  logic                [      GFT_FEED_FEEDS-1:0]                     timer_zero;
+  logic                [      GFT_FEED_FEEDS-1:0]                     timer_run;
+  logic                                                               chain_idle;
+
+  // Stage 3 results
+  decide_event_t                                                      done_event;
+  logic                                                               done_retry;
+  logic                                                               answer_valid;
+  gft_feed_route_e                                                    answer_route;
+  logic                                                               record_valid;
+  decide_route_rec_t                                                  record;
+  gft_feed_alloc_req_t                                                alloc;
+  logic                                                               alloc_lose;
+  logic                [          OUT_PUSH_W-1:0]                     out_push_count;
+  gft_feed_out_cmd_t   [     DECIDE_OUT_PUSH-1:0]                     out_push;
+  logic                [        CHAIN_PUSH_W-1:0]                     chain_push_count;
+  gft_feed_chain_t     [   DECIDE_CHAIN_PUSH-1:0]                     chain_push;
+  gft_feed_request_t                                                  request;
+  logic                                                               timer_load;
+  logic                [    GFT_FEED_TIMER_W-1:0]                     timer_load_value;
+  logic                                                               mismatch;
+  gft_feed_events_t                                                   pipe_events;
+
+  // Queues
+  logic                                                               out_head_valid;
+  gft_feed_out_cmd_t                                                  out_head;
+  logic                [  DECIDE_OUT_LEVEL_W-1:0]                     out_level;
+  logic                                                               chain_head_valid;
+  gft_feed_chain_t                                                    chain_head;
+  logic                [DECIDE_CHAIN_LEVEL_W-1:0]                     chain_level;
+
+  // Cell answer context, aligned with the request and then with the answer
+  typedef struct packed {
+    logic                  valid;
+    logic                  line;
+    logic [GFT_FEED_W-1:0] feed;
+    logic                  lose;
+  } alloc_context_t;
+
+  alloc_context_t                      alloc_context_q;
+  alloc_context_t                      reply_context_q;
+  logic                                reply_grant;
+
+  // Verdicts that need no feed state are taken here
+  logic           [GFT_FEED_LINES-1:0] verdict_to_pipe;
+  logic           [GFT_FEED_LINES-1:0] verdict_direct;
+  logic           [GFT_FEED_LINES-1:0] stored_direct;
+
+  for (genvar line = 0; line < GFT_FEED_LINES; line++) begin : g_direct
+    assign verdict_to_pipe[line] = route_rec_q[line].route == GFT_FEED_ROUTE_CUT
+        || (route_rec_q[line].route == GFT_FEED_ROUTE_DROP && !route_rec_q[line].ignore
+            && route_rec_q[line].pkt_kind != GFT_FEED_PKT_DATA && verdict_good_q[line]);
+    assign verdict_direct[line] = verdict_pending_q[line] && route_rec_q[line].valid
+        && route_rec_q[line].final_route && !verdict_to_pipe[line]
+        && !(route_rec_q[line].route == GFT_FEED_ROUTE_STORE && store_rec_q[line].valid);
+    assign stored_direct[line] = stored_pending_q[line] && !stored_q[line].good
+        && store_rec_q[line].valid;
+  end
+
+  // Stage 0: route requests, then line events, then feeds round-robin
+  logic                          route_last_q;
+  logic [        GFT_FEED_W-1:0] feed_last_q;
+  logic [    GFT_FEED_LINES-1:0] route_ready;
+  logic [    GFT_FEED_LINES-1:0] verdict_ready;
+  logic [    GFT_FEED_LINES-1:0] stored_ready;
+  logic [    GFT_FEED_FEEDS-1:0] host_ready;
+  logic [    GFT_FEED_FEEDS-1:0] lost_ready;
+  logic [    GFT_FEED_FEEDS-1:0] timer_ready;
+  logic [    GFT_FEED_FEEDS-1:0] deliver_ready;
+  logic [    GFT_FEED_FEEDS-1:0] feed_ready;
+
+  logic [  DECIDE_OUT_LEVEL_W:0] out_used_wide;
+  logic [DECIDE_CHAIN_LEVEL_W:0] chain_used_wide;
+  logic                          room_verdict_end;
+  logic                          room_verdict;
+  logic                          room_stored;
+  logic                          room_host;
+  logic                          room_one_out;
+  logic                          request_free;
+
+  assign out_used_wide   = (DECIDE_OUT_LEVEL_W + 1)'(out_level) + (DECIDE_OUT_LEVEL_W + 1)'(out_reserved);
+  assign chain_used_wide = (DECIDE_CHAIN_LEVEL_W + 1)'(chain_level)
+      + (DECIDE_CHAIN_LEVEL_W + 1)'(chain_reserved);
+  assign room_verdict_end = 32'(out_used_wide) + 2 <= DECIDE_OUT_DEPTH
+      && 32'(chain_used_wide) + 3 <= DECIDE_CHAIN_DEPTH;
+  assign room_verdict = 32'(chain_used_wide) + 3 <= DECIDE_CHAIN_DEPTH;
+  assign room_stored = 32'(chain_used_wide) + 2 <= DECIDE_CHAIN_DEPTH;
+  assign room_host = room_verdict;
+  assign room_one_out = 32'(out_used_wide) + 1 <= DECIDE_OUT_DEPTH;
+  assign request_free = !decide_request.valid && !timer_in_pipe;
+
+  for (genvar line = 0; line < GFT_FEED_LINES; line++) begin : g_line_ready
+    assign route_ready[line] = route_pending_q[line] && !feed_busy_early[route_req_q[line].feed];
+    assign verdict_ready[line] = verdict_pending_q[line] && !verdict_busy_q[line]
+        && route_rec_q[line].valid && route_rec_q[line].final_route && verdict_to_pipe[line]
+        && !feed_busy_early[route_rec_q[line].feed]
+        && ((route_rec_q[line].pkt_kind == GFT_FEED_PKT_END) ? room_verdict_end : room_verdict);
+    assign stored_ready[line] = stored_pending_q[line] && stored_q[line].good && !stored_busy_q[line]
+        && store_rec_q[line].valid && !feed_busy_early[store_rec_q[line].feed] && room_stored;
+  end
+
+  for (genvar feed = 0; feed < GFT_FEED_FEEDS; feed++) begin : g_feed_ready
+    logic waiting;
+
+    assign waiting = !feed_table[feed].in_flight && !feed_table[feed].front.valid;
+    assign host_ready[feed] = command_pending_q[feed] && !feed_table[feed].in_flight && room_host;
+    assign lost_ready[feed] = lost_pending_q[feed] && waiting && room_one_out;
+    assign timer_ready[feed] = feed_table[feed].gap != GFT_FEED_GAP_NONE && timer_zero[feed]
+        && waiting && room_one_out && request_free;
+    assign deliver_ready[feed] = feed_table[feed].front.valid && !feed_table[feed].in_flight
+        && chain_idle && room_one_out;
+    assign feed_ready[feed] = !feed_busy[feed]
+        && (host_ready[feed] || lost_ready[feed] || timer_ready[feed] || deliver_ready[feed]);
+    assign timer_run[feed] = feed_table[feed].gap != GFT_FEED_GAP_NONE && waiting;
+  end
+
+  logic                  pick_route;
+  logic                  pick_route_line;
+  logic                  pick_verdict;
+  logic                  pick_stored;
+  logic                  pick_line;
+  logic                  pick_feed;
+  logic [GFT_FEED_W-1:0] pick_feed_index;
+
+  always_comb begin
+    pick_route      = |route_ready;
+    pick_route_line = (route_ready[0] && route_ready[1]) ? !route_last_q : route_ready[1];
+    pick_verdict    = !pick_route && |verdict_ready;
+    pick_stored     = !pick_route && !pick_verdict && |stored_ready;
+    pick_line       = pick_verdict ? !verdict_ready[0] : !stored_ready[0];
+    pick_feed       = !pick_route && !pick_verdict && !pick_stored && |feed_ready;
+    pick_feed_index = '0;
+    for (int unsigned step = GFT_FEED_FEEDS; step >= 1; step--) begin
+      logic [GFT_FEED_W-1:0] candidate;
+      candidate = feed_last_q + GFT_FEED_W'(step);
+      if (feed_ready[candidate]) pick_feed_index = candidate;
+    end
+  end
+
+  always_comb begin
+    select_event = '0;
+    if (pick_route) begin
+      select_event.valid      = 1'b1;
+      select_event.kind       = DECIDE_EV_ROUTE;
+      select_event.line       = pick_route_line;
+      select_event.feed       = route_req_q[pick_route_line].feed;
+      select_event.session_ok = route_req_q[pick_route_line].session_ok;
+      select_event.pkt_kind   = route_req_q[pick_route_line].kind;
+      select_event.seq        = route_req_q[pick_route_line].seq;
+      select_event.count      = route_req_q[pick_route_line].count;
+      select_event.length     = route_req_q[pick_route_line].length;
+    end else if (pick_verdict) begin
+      select_event.valid    = 1'b1;
+      select_event.kind     = DECIDE_EV_VERDICT;
+      select_event.line     = pick_line;
+      select_event.feed     = route_rec_q[pick_line].feed;
+      select_event.pkt_kind = route_rec_q[pick_line].pkt_kind;
+      select_event.seq      = route_rec_q[pick_line].seq;
+      select_event.seq_end  = route_rec_q[pick_line].seq_end;
+      select_event.good     = verdict_good_q[pick_line];
+    end else if (pick_stored) begin
+      select_event.valid   = 1'b1;
+      select_event.kind    = DECIDE_EV_STORED;
+      select_event.line    = pick_line;
+      select_event.feed    = store_rec_q[pick_line].feed;
+      select_event.seq     = store_rec_q[pick_line].seq;
+      select_event.seq_end = store_rec_q[pick_line].seq_end;
+      select_event.good    = 1'b1;
+      select_event.head    = stored_q[pick_line].head;
+      select_event.tail    = stored_q[pick_line].tail;
+      select_event.cells   = stored_q[pick_line].cells;
+    end else if (pick_feed) begin
+      select_event.valid = 1'b1;
+      select_event.feed  = pick_feed_index;
+      if (host_ready[pick_feed_index]) begin
+        select_event.kind = DECIDE_EV_HOST;
+        select_event.cmd  = command_q[pick_feed_index];
+        select_event.seq  = command_value_q[pick_feed_index];
+      end else if (lost_ready[pick_feed_index]) begin
+        select_event.kind = DECIDE_EV_LOST;
+      end else if (timer_ready[pick_feed_index]) begin
+        select_event.kind = DECIDE_EV_TIMER;
+      end else begin
+        select_event.kind = DECIDE_EV_DELIVER;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_last_q <= 1'b0;
+      feed_last_q  <= '0;
+    end else begin
+      if (pick_route) route_last_q <= pick_route_line;
+      if (pick_feed) feed_last_q <= pick_feed_index;
+    end
+  end
+
+  // Pipeline
+  gft_feed_decide_pipe u_pipe (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_decide_cfg       (regs_decide_cfg),
+      .store_decide_init_done(store_decide_init_done),
+      .select_event          (select_event),
+      .feed_busy_early       (feed_busy_early),
+      .feed_busy             (feed_busy),
+      .feed_table            (feed_table),
+      .out_reserved          (out_reserved),
+      .chain_reserved        (chain_reserved),
+      .timer_in_pipe         (timer_in_pipe),
+      .timer_zero            (timer_zero),
+      .out_decide_status     (out_decide_status),
+      .out_level             (out_level),
+      .chain_idle            (chain_idle),
+      .done_event            (done_event),
+      .done_retry            (done_retry),
+      .answer_valid          (answer_valid),
+      .answer_route          (answer_route),
+      .record_valid          (record_valid),
+      .record                (record),
+      .alloc                 (alloc),
+      .alloc_lose            (alloc_lose),
+      .out_push_count        (out_push_count),
+      .out_push              (out_push),
+      .chain_push_count      (chain_push_count),
+      .chain_push            (chain_push),
+      .request               (request),
+      .timer_load            (timer_load),
+      .timer_load_value      (timer_load_value),
+      .mismatch              (mismatch),
+      .events                (pipe_events)
+  );
+
+  gft_feed_decide_timers u_timers (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tick_period(regs_decide_cfg.tick_period),
+      .timer_run  (timer_run),
+      .load_valid (timer_load),
+      .load_feed  (done_event.feed),
+      .load_value (timer_load_value),
+      .timer_zero (timer_zero)
+  );
+
+  // Line events
+  assign reply_grant = store_decide_alloc.valid && store_decide_alloc.grant;
+
+  for (genvar line = 0; line < GFT_FEED_LINES; line++) begin : g_line
+    logic picked;
+    logic done_here;
+    logic reply_here;
+
+    assign picked = select_event.valid && select_event.line == line
+        && (select_event.kind == DECIDE_EV_ROUTE || select_event.kind == DECIDE_EV_VERDICT
+            || select_event.kind == DECIDE_EV_STORED);
+    assign done_here = done_event.valid && done_event.line == line;
+    assign reply_here = reply_context_q.valid && reply_context_q.line == line;
+
+    // Route requests
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        route_pending_q[line] <= 1'b0;
+      end else if (parse_decide_route_req[line].valid) begin
+        route_pending_q[line] <= 1'b1;
+      end else if (picked && select_event.kind == DECIDE_EV_ROUTE) begin
+        route_pending_q[line] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (parse_decide_route_req[line].valid) route_req_q[line] <= parse_decide_route_req[line];
+    end
+
+    // Route record
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        route_rec_q[line] <= '0;
+      end else if (record_valid && done_event.line == line) begin
+        route_rec_q[line] <= record;
+      end else if (reply_here) begin
+        route_rec_q[line].final_route <= 1'b1;
+        route_rec_q[line].route <= reply_grant ? GFT_FEED_ROUTE_STORE : GFT_FEED_ROUTE_DROP;
+      end else if (verdict_direct[line]
+                   || (done_here && done_event.kind == DECIDE_EV_VERDICT)) begin
+        route_rec_q[line].valid <= 1'b0;
+      end
+    end
+
+    // Verdicts
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        verdict_pending_q[line] <= 1'b0;
+        verdict_good_q[line]    <= 1'b0;
+        verdict_busy_q[line]    <= 1'b0;
+      end else begin
+        if (parse_decide_verdict[line].valid) begin
+          verdict_pending_q[line] <= 1'b1;
+          verdict_good_q[line]    <= parse_decide_verdict[line].good;
+        end else if (verdict_direct[line]
+                     || (done_here && done_event.kind == DECIDE_EV_VERDICT)) begin
+          verdict_pending_q[line] <= 1'b0;
+        end
+        if (picked && select_event.kind == DECIDE_EV_VERDICT) begin
+          verdict_busy_q[line] <= 1'b1;
+        end else if (done_here && done_event.kind == DECIDE_EV_VERDICT) begin
+          verdict_busy_q[line] <= 1'b0;
+        end
+      end
+    end
+
+    // Store record, from a STORE verdict to its stored pulse
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        store_rec_q[line] <= '0;
+      end else if (verdict_direct[line] && route_rec_q[line].route == GFT_FEED_ROUTE_STORE) begin
+        store_rec_q[line].valid   <= 1'b1;
+        store_rec_q[line].feed    <= route_rec_q[line].feed;
+        store_rec_q[line].seq     <= route_rec_q[line].seq;
+        store_rec_q[line].seq_end <= route_rec_q[line].seq_end;
+      end else if (stored_direct[line] || (done_here && done_event.kind == DECIDE_EV_STORED)) begin
+        store_rec_q[line].valid <= 1'b0;
+      end
+    end
+
+    // Stored pulses
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stored_pending_q[line] <= 1'b0;
+        stored_busy_q[line]    <= 1'b0;
+      end else begin
+        if (store_decide_stored[line].valid) begin
+          stored_pending_q[line] <= 1'b1;
+        end else if (stored_direct[line] || (done_here && done_event.kind == DECIDE_EV_STORED)) begin
+          stored_pending_q[line] <= 1'b0;
+        end
+        if (picked && select_event.kind == DECIDE_EV_STORED) begin
+          stored_busy_q[line] <= 1'b1;
+        end else if (done_here && done_event.kind == DECIDE_EV_STORED) begin
+          stored_busy_q[line] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (store_decide_stored[line].valid) stored_q[line] <= store_decide_stored[line];
+    end
+
+    // Route answers, from stage 3 or from the cell answer
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        decide_parse_route[line] <= '0;
+      end else begin
+        decide_parse_route[line].valid <= (answer_valid && done_event.line == line) || reply_here;
+        decide_parse_route[line].route <= reply_here
+            ? (reply_grant ? GFT_FEED_ROUTE_STORE : GFT_FEED_ROUTE_DROP) : answer_route;
+      end
+    end
+  end
+
+  // Cell request and answer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_store_alloc <= '0;
+      alloc_context_q    <= '0;
+      reply_context_q    <= '0;
+    end else begin
+      decide_store_alloc    <= alloc;
+      alloc_context_q.valid <= alloc.valid;
+      alloc_context_q.line  <= alloc.line;
+      alloc_context_q.feed  <= alloc.feed;
+      alloc_context_q.lose  <= alloc_lose;
+      reply_context_q       <= alloc_context_q;
+    end
+  end
+
+  // Feed events
+  for (genvar feed = 0; feed < GFT_FEED_FEEDS; feed++) begin : g_feed
+    logic done_here;
+    logic command_take;
+
+    assign done_here = done_event.valid && done_event.feed == GFT_FEED_W'(feed);
+    assign command_take = regs_decide_cmd.valid && decide_regs_cmd_ready
+        && regs_decide_cmd.feed == GFT_FEED_W'(feed) && regs_decide_cmd.cmd != GFT_FEED_CMD_NONE;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        command_pending_q[feed] <= 1'b0;
+        command_q[feed]         <= GFT_FEED_CMD_NONE;
+      end else if (command_take) begin
+        command_pending_q[feed] <= 1'b1;
+        command_q[feed]         <= regs_decide_cmd.cmd;
+      end else if (done_here && done_event.kind == DECIDE_EV_HOST && !done_retry) begin
+        command_pending_q[feed] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (command_take) command_value_q[feed] <= regs_decide_cmd.value;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lost_pending_q[feed] <= 1'b0;
+      end else if (reply_context_q.valid && !reply_grant && reply_context_q.lose
+                   && reply_context_q.feed == GFT_FEED_W'(feed)) begin
+        lost_pending_q[feed] <= 1'b1;
+      end else if (done_here && done_event.kind == DECIDE_EV_LOST) begin
+        lost_pending_q[feed] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mismatch_q[feed] <= 1'b0;
+      end else begin
+        mismatch_q[feed] <= mismatch && done_here;
+      end
+    end
+
+    // Readback
+    always_comb begin
+      decide_regs_state[feed]                 = '0;
+      decide_regs_state[feed].mismatch        = mismatch_q[feed];
+      decide_regs_state[feed].enabled         = feed_table[feed].enabled;
+      decide_regs_state[feed].ended           = feed_table[feed].ended;
+      decide_regs_state[feed].learning        = feed_table[feed].learning;
+      decide_regs_state[feed].command_pending = command_pending_q[feed];
+      decide_regs_state[feed].in_flight       = feed_table[feed].in_flight;
+      decide_regs_state[feed].front           = feed_table[feed].front.valid;
+      decide_regs_state[feed].held            = feed_table[feed].held.valid;
+      decide_regs_state[feed].standby         = feed_table[feed].standby.valid;
+      decide_regs_state[feed].gap             = feed_table[feed].gap;
+      decide_regs_state[feed].tries           = feed_table[feed].tries;
+      decide_regs_state[feed].expected        = feed_table[feed].expected;
+      decide_regs_state[feed].gap_end         = feed_table[feed].gap_end;
+    end
+  end
+
+  assign decide_regs_cmd_ready = !command_pending_q[regs_decide_cmd.feed];
+
+  // Output commands
+  gft_feed_decide_queue #(
+      .WIDTH   ($bits(gft_feed_out_cmd_t)),
+      .DEPTH   (DECIDE_OUT_DEPTH),
+      .PUSH_MAX(DECIDE_OUT_PUSH)
+  ) u_out_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_count(out_push_count),
+      .push_data (out_push),
+      .pop       (out_decide_cmd_ready),
+      .head_valid(out_head_valid),
+      .head_data (out_head),
+      .level     (out_level)
+  );
+
+  always_comb begin
+    decide_out_cmd = '0;
+    if (out_head_valid) begin
+      decide_out_cmd       = out_head;
+      decide_out_cmd.valid = 1'b1;
+    end
+  end
+
+  // Chain operations leave one a cycle
+  gft_feed_decide_queue #(
+      .WIDTH   ($bits(gft_feed_chain_t)),
+      .DEPTH   (DECIDE_CHAIN_DEPTH),
+      .PUSH_MAX(DECIDE_CHAIN_PUSH)
+  ) u_chain_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_count(chain_push_count),
+      .push_data (chain_push),
+      .pop       (1'b1),
+      .head_valid(chain_head_valid),
+      .head_data (chain_head),
+      .level     (chain_level)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_store_chain <= '0;
+    end else if (chain_head_valid) begin
+      decide_store_chain       <= chain_head;
+      decide_store_chain.valid <= 1'b1;
+    end else begin
+      decide_store_chain <= '0;
+    end
+  end
+
+  // A chain read must start two cycles after its last LINK, so a delivery
+  // waits while a LINK is queued or on the port.
+  assign chain_idle = !chain_head_valid
+      && !(decide_store_chain.valid && decide_store_chain.op == GFT_FEED_CHAIN_LINK);
+
+  // Requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_request <= '0;
+    end else if (request.valid) begin
+      decide_request <= request;
+    end else if (request_decide_ready) begin
+      decide_request.valid <= 1'b0;
+    end
+  end
+
+  // Events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_regs_events <= '0;
+    end else begin
+      decide_regs_events <= pipe_events;
+      decide_regs_events.decide_store <= reply_context_q.valid && reply_grant;
+      decide_regs_events.decide_no_cells <= pipe_events.decide_no_cells
+          || (reply_context_q.valid && !reply_grant);
+    end
+  end
+
+endmodule
