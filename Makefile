@@ -6,6 +6,9 @@ TOP ?= gft_toe
 RTL_LIST ?= rtl/gft_toe.f
 SIM_LIST ?= rtl/gft_toe_sim.f
 SDC ?= syn/gft_toe.sdc
+FEED_TOP = gft_feed
+FEED_RTL_LIST = rtl/gft_feed.f
+FEED_SIM_LIST = rtl/gft_feed_sim.f
 BUILD ?= build
 TESTS ?=
 THREADS ?= $(shell nproc)
@@ -28,12 +31,12 @@ include tools/pnr.mk
 VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) rtl/lint_waivers.vlt
 SLANG_LINT = $(SLANG) --quiet -Werror --top $(TOP)
 
-.PHONY: all lists lint test coverage elab synth pnr gate model formal mutants versions clean
+.PHONY: all lists lint lint-feed test coverage elab elab-feed synth synth-feed pnr gate model formal mutants versions clean
 
 all: lint test elab
 
 lists:
-	@$(PYTHON) dv/run_tests.py --check-lists $(RTL_LIST) $(SIM_LIST)
+	@$(PYTHON) dv/run_tests.py --check-lists $(RTL_LIST) $(SIM_LIST) $(FEED_RTL_LIST) $(FEED_SIM_LIST)
 
 # The synthesis list sees the macro models as library files only
 lint: lists
@@ -41,13 +44,24 @@ lint: lists
 	$(VERILATOR_LINT) -f $(SIM_LIST)
 	$(SLANG_LINT) -f $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
 	$(SLANG_LINT) -f $(SIM_LIST)
+	$(MAKE) --no-print-directory lint-feed
+
+# The feed handler, its own top with its own waivers
+lint-feed: TOP := $(FEED_TOP)
+lint-feed: lists
+	$(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) rtl/feed/lint_waivers.vlt \
+		-f $(FEED_RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
+	$(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) rtl/feed/lint_waivers.vlt \
+		-f $(FEED_SIM_LIST)
+	$(SLANG_LINT) -f $(FEED_RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
+	$(SLANG_LINT) -f $(FEED_SIM_LIST)
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test $(TESTS)
 
 # Every test folder under Verilator with line and branch coverage and
 # assertions, again from random initial state (the top level on more seeds),
-# then the merged report against the target
+# then the merged report, the engine and the feed handler each against the target
 coverage:
 	rm -rf $(BUILD)/coverage
 	$(PYTHON) dv/run_tests.py --verilator $(VERILATOR) --coverage --build $(BUILD)/coverage \
@@ -59,11 +73,22 @@ coverage:
 
 elab: lists
 	$(ELAB_COMMAND)
+	$(MAKE) --no-print-directory elab-feed
+
+elab-feed: TOP := $(FEED_TOP)
+elab-feed: RTL_LIST := $(FEED_RTL_LIST)
+elab-feed: lists
+	$(ELAB_COMMAND)
 
 synth: lists
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the ASAP7 platform's flow folder"; exit 1; }
 	mkdir -p $(BUILD)/synth
 	$(SYNTH_COMMAND) 2>&1 | tee $(BUILD)/synth/synth.log; exit $${PIPESTATUS[0]}
+
+# The feed handler alone, into its own build folder
+synth-feed:
+	$(MAKE) --no-print-directory synth TOP=$(FEED_TOP) RTL_LIST=$(FEED_RTL_LIST) SDC=syn/gft_feed.sdc \
+		BUILD=$(BUILD)/feed
 
 # Release flow: every unit laid out and proved equal to its RTL, then the whole
 # synthesized netlist runs a top-level test from unknown register values
@@ -83,8 +108,11 @@ model:
 formal:
 	bash formal/run_formal.sh $(BUILD)/formal
 
+# Both tables run, and either one failing fails the target
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants; \
+	status=$$?; \
+	$(PYTHON) dv/mutants/run.py --block feed --build $(BUILD)/mutants && exit $$status
 
 versions:
 	@$(TOOL_VERSIONS); $(VERILATOR) --version; $(SLANG) --version; rumur --version
