@@ -101,6 +101,9 @@ for answers in 1 2; do
   run_one "$name" "$build_dir/$name.m" --deadlock-detection off || failed=1
 done
 
+# The feed decision pipeline, cycle by cycle, with its interlock
+run_one gft_feed_pipeline "$model_dir/gft_feed_pipeline.m" --pack-state off || failed=1
+
 if [[ $failed -ne 0 ]]; then
   echo "FAIL: one or more models"
 else

@@ -36,7 +36,9 @@ module gft_feed_store_list
 
   localparam int unsigned SOURCES = 4;
 
-  logic [CELL_W-1:0] link[CELLS];
+  // A packed vector, so that synthesis builds the links from flops with a
+  // decoded write per port instead of looking for a RAM
+  logic [CELLS-1:0][CELL_W-1:0] link;
 
   // Initialization sweep, one cell a cycle through the join of source 0
   logic [CELL_W-1:0] sweep_cell;

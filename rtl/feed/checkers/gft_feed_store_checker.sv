@@ -45,7 +45,15 @@ module gft_feed_store_checker
     input logic            [GFT_FEED_LINES-1:0][CELL_W-1:0] pop_cell,
     input gft_feed_chain_t                                  read_free,
     input gft_feed_chain_t [GFT_FEED_LINES-1:0]             writer_free,
-    input logic            [        CELL_W-1:0]             link            [CELLS]
+    input logic            [         CELLS-1:0][CELL_W-1:0] link,
+
+    input logic [        CELL_W-1:0]                              list_head,
+    input logic [        CELL_W-1:0]                              list_tail,
+    input logic [GFT_FEED_LINES-1:0]                              grant_push,
+    input logic [GFT_FEED_LINES-1:0][             GFT_FEED_W-1:0] writer_feed_now,
+    input logic [GFT_FEED_LINES-1:0]                              release_valid,
+    input logic [GFT_FEED_LINES-1:0][             GFT_FEED_W-1:0] release_feed,
+    input logic [GFT_FEED_LINES-1:0][GFT_FEED_PACKET_CELLS_W-1:0] release_cells
 );
 
   localparam int unsigned RESERVE = GFT_FEED_PACKET_CELLS_MAX;
@@ -174,10 +182,11 @@ module gft_feed_store_checker
 
   // Cell ownership followed from pops and joins. A join walks its chain
   // through the store's own links before this edge writes them.
-  logic            [  CELLS-1:0] cell_free;
-  logic            [CELLS*4-1:0] word_written;
-  int unsigned                   free_model;
-  gft_feed_chain_t [SOURCES-1:0] joins;
+  logic            [  CELLS-1:0]                 cell_free;
+  logic            [  CELLS-1:0][GFT_FEED_W-1:0] cell_feed;
+  logic            [CELLS*4-1:0]                 word_written;
+  int unsigned                                   free_model;
+  gft_feed_chain_t [SOURCES-1:0]                 joins;
 
   always_comb begin
     joins[0] = decide_store_chain;
@@ -229,6 +238,15 @@ module gft_feed_store_checker
               else
                 $error(
                     "gft_feed_store: cell %0d joins the free list twice (source %0d)", walk_at, k
+                );
+              a_join_feed :
+              assert (cell_feed[walk_at] == joins[k].feed)
+              else
+                $error(
+                    "gft_feed_store: cell %0d of feed %0d joins the free list for feed %0d",
+                    walk_at,
+                    cell_feed[walk_at],
+                    joins[k].feed
                 );
               cell_free[walk_at] <= 1'b1;
               walked += 1;
@@ -284,6 +302,147 @@ module gft_feed_store_checker
   a_read_written :
   assert property (@(posedge clk) disable iff (!rst_n) reader_grant |-> word_written[ram_addr])
   else $error("gft_feed_store: reader reads RAM word %0d, which its packet never wrote", ram_addr);
+
+  // Free list against the model: from the head, the list runs through
+  // exactly the free cells once each and ends at its tail
+  logic free_list_ok;
+
+  always_comb begin
+    logic        [ CELLS-1:0] seen;
+    logic        [CELL_W-1:0] walk_at;
+    int unsigned              free_cells;
+    seen = '0;
+    walk_at = list_head;
+    free_list_ok = 1'b1;
+    for (int step = 0; step < CELLS; step++) begin
+      if (step < int'(free_count)) begin
+        free_list_ok &= cell_free[walk_at] && !seen[walk_at];
+        if (step + 1 == int'(free_count)) begin
+          free_list_ok &= walk_at == list_tail;
+        end
+        seen[walk_at] = 1'b1;
+        walk_at = link[walk_at];
+      end
+    end
+    free_cells = 0;
+    for (int c = 0; c < CELLS; c++) begin
+      free_cells += int'(cell_free[c]);
+    end
+    free_list_ok &= free_cells == int'(free_count);
+  end
+
+  a_free_list :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |-> free_list_ok)
+  else
+    $error(
+        "gft_feed_store: free list of %0d cells does not run through the free cells", free_count
+    );
+
+  a_pop_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!writer_pop[0] || (pop_cell[0] == list_head))
+      && (!writer_pop[1] || (pop_cell[1] == (writer_pop[0] ? link[list_head] : list_head))))
+  else $error("gft_feed_store: a writer takes a cell other than the free list head");
+
+  // A good packet's stored pulse names a whole chain outside the free list
+  logic [GFT_FEED_LINES-1:0] stored_chain_ok;
+
+  always_comb begin
+    for (int line = 0; line < GFT_FEED_LINES; line++) begin
+      logic        [CELL_W-1:0] walk_at;
+      int unsigned              walked;
+      logic                     reached;
+      walk_at = store_decide_stored[line].head[CELL_W-1:0];
+      walked = 0;
+      reached = 1'b0;
+      stored_chain_ok[line] = 1'b1;
+      for (int step = 0; step < CELLS; step++) begin
+        if (!reached && (walked < int'(store_decide_stored[line].cells))) begin
+          stored_chain_ok[line] &= !cell_free[walk_at];
+          walked += 1;
+          reached = walk_at == store_decide_stored[line].tail[CELL_W-1:0];
+          walk_at = link[walk_at];
+        end
+      end
+      stored_chain_ok[line] &= reached && (walked == int'(store_decide_stored[line].cells));
+    end
+  end
+
+  for (genvar line = 0; line < GFT_FEED_LINES; line++) begin : g_stored
+    a_stored_chain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        store_decide_stored[line].valid && store_decide_stored[line].good |-> stored_chain_ok[line])
+    else
+      $error(
+          "gft_feed_store: line %0d stored chain %0d..%0d is not %0d held cells",
+          line,
+          store_decide_stored[line].head,
+          store_decide_stored[line].tail,
+          store_decide_stored[line].cells
+      );
+  end
+
+  // Per-feed counts against the model: cells taken and not yet freed, and
+  // cells granted and not yet taken or given back
+  int unsigned feed_owned   [GFT_FEED_FEEDS];
+  int unsigned feed_reserved[GFT_FEED_FEEDS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < GFT_FEED_FEEDS; f++) begin
+        feed_owned[f]    <= 0;
+        feed_reserved[f] <= 0;
+      end
+    end else begin
+      for (int f = 0; f < GFT_FEED_FEEDS; f++) begin
+        int unsigned owned;
+        int unsigned reserved;
+        owned = feed_owned[f];
+        reserved = feed_reserved[f];
+        for (int line = 0; line < GFT_FEED_LINES; line++) begin
+          if (grant_push[line] && (decide_store_alloc.feed == GFT_FEED_W'(f))) begin
+            reserved += int'(decide_store_alloc.cells);
+          end
+          if (writer_pop[line] && (writer_feed_now[line] == GFT_FEED_W'(f))) begin
+            owned += 1;
+            reserved -= 1;
+          end
+          if (release_valid[line] && (release_feed[line] == GFT_FEED_W'(f))) begin
+            reserved -= int'(release_cells[line]) - (writer_free[line].valid ? int'(writer_free[line].cells) : 0);
+          end
+        end
+        for (int k = 0; k < SOURCES; k++) begin
+          if (joins[k].valid && (joins[k].feed == GFT_FEED_W'(f))) begin
+            owned -= int'(joins[k].cells);
+          end
+        end
+        feed_owned[f] <= owned;
+        feed_reserved[f] <= reserved;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int line = 0; line < GFT_FEED_LINES; line++) begin
+      if (writer_pop[line]) begin
+        cell_feed[pop_cell[line]] <= writer_feed_now[line];
+      end
+    end
+  end
+
+  for (genvar f = 0; f < GFT_FEED_FEEDS; f++) begin : g_feed
+    a_feed_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        init_done |-> int'(feed_cells[f]) == feed_owned[f] + feed_reserved[f])
+    else
+      $error(
+          "gft_feed_store: feed %0d counts %0d cells, %0d taken and %0d reserved",
+          f,
+          feed_cells[f],
+          feed_owned[f],
+          feed_reserved[f]
+      );
+  end
 
   // Meetings the tests should reach
   logic [SOURCES-1:0] join_valid;
@@ -342,5 +501,12 @@ bind gft_feed_store gft_feed_store_checker #(
     .pop_cell            (pop_cell),
     .read_free           (read_free),
     .writer_free         (writer_free),
-    .link                (u_list.link)
+    .link                (u_list.link),
+    .list_head           (u_list.head),
+    .list_tail           (u_list.tail),
+    .grant_push          (grant_push),
+    .writer_feed_now     ({g_writer[1].u_writer.feed_now, g_writer[0].u_writer.feed_now}),
+    .release_valid       (release_valid),
+    .release_feed        (release_feed),
+    .release_cells       (release_cells)
 );
