@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the Verilator coverage of every test run and report it against the target."""
+"""Merge the Verilator coverage of every test run and report each block against the target."""
 
 import argparse
 import collections
@@ -16,12 +16,18 @@ HERE = Path(__file__).resolve().parent
 EXCLUSIONS = HERE / "exclusions.csv"
 COVER_POINTS = HERE / "cover_points.csv"
 TARGET_PERCENT = 90.0
+BLOCKS = {"engine": "Engine", "feed": "Feed handler"}
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(?P<keys>.*)' (?P<count>\d+)$")
 
 
 class Failure(Exception):
     pass
+
+
+def block_of(path):
+    """The feed handler owns rtl/feed; the shared parts count for the engine."""
+    return "feed" if path.startswith("rtl/feed/") else "engine"
 
 
 def read_csv(path):
@@ -58,6 +64,10 @@ class Exclusion:
     @property
     def shown(self):
         return f"{self.pattern}:{self.lines}" if self.lines else self.pattern
+
+    @property
+    def block(self):
+        return block_of(self.pattern)
 
 
 def read_exclusions():
@@ -155,13 +165,22 @@ def unit_of(path):
 
 
 def measure(points, exclusions):
-    """Fold the points of all runs and instances into lines and branches per file."""
+    """Fold the points of all runs and instances into lines and branches per file.
+
+    Cover properties of the checkers come back apart, by checker and label.
+    """
     lines = collections.defaultdict(int)
     branches = collections.defaultdict(int)
     excluded = collections.Counter()
+    covers = collections.Counter()
     for keys, count in points:
         path = shown_path(keys["f"])
         if not path.startswith("rtl/"):
+            continue
+        if keys["t"] == "user" and keys.get("page", "").startswith("v_user/"):
+            # A parameterized module's page carries a suffix such as __C200
+            module = keys["page"].removeprefix("v_user/").split("__")[0]
+            covers[(module, keys.get("o", ""))] += count
             continue
         if keys["t"] not in ("line", "branch"):
             continue
@@ -174,7 +193,7 @@ def measure(points, exclusions):
             lines[(path, line)] += count
         if keys["t"] == "branch":
             branches[(path, int(keys["l"]), keys.get("n", ""), keys.get("o", ""))] += count
-    return lines, branches, excluded
+    return lines, branches, excluded, covers
 
 
 def percent(hit, total):
@@ -192,10 +211,15 @@ def table(lines, branches):
     return per_unit
 
 
-def cover_point_report(folders, summary, problems):
-    """Join the cover points of the test plan with the hits written by each run."""
+def cover_point_report(folders, summary, covers, problems):
+    """Join the cover points of the test plan with the hits written by each run.
+
+    A row names a test module and a point that the test counts, or a checker
+    module and the label of one of its cover properties.
+    """
     rows = read_csv(COVER_POINTS)
-    hits = collections.Counter()
+    hits = collections.Counter(covers)
+    checkers = {checker for checker, _ in covers}
     data = json.loads(summary.read_text())
     for run in data["runs"]:
         if run["seed"] is not None:
@@ -214,7 +238,7 @@ def cover_point_report(folders, summary, problems):
         if (module, name) in listed:
             problems.append(f"cover_points.csv row {number}: {name} listed twice")
         listed.add((module, name))
-        ran = any(run["module"] == module for run in data["runs"])
+        ran = module in checkers or any(run["module"] == module for run in data["runs"])
         report.append((module, name, hits[(module, name)], ran))
     return report
 
@@ -223,7 +247,11 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/coverage", help="coverage build folder")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("--block", action="append", choices=sorted(BLOCKS),
+                        help="judge only this block, for a run of its folders alone "
+                             "(may be given twice; default both)")
     arguments = parser.parse_args()
+    judged = arguments.block or list(BLOCKS)
 
     build = Path(arguments.build)
     build = build if build.is_absolute() else ROOT / build
@@ -247,8 +275,8 @@ def main():
                         "--annotate-min", "1", str(merged)], check=True,
                        stdout=subprocess.DEVNULL)
         points = parse_coverage(merged, problems)
-        lines, branches, excluded = measure(points, exclusions)
-        cover_points = cover_point_report(folders, summary, problems)
+        lines, branches, excluded, covers = measure(points, exclusions)
+        cover_points = cover_point_report(folders, summary, covers, problems)
     except (Failure, OSError, ValueError, subprocess.CalledProcessError) as error:
         print(f"FAIL {error}")
         print("coverage: 0 passed, 1 failed")
@@ -268,19 +296,20 @@ def main():
         line_hit, line_all, branch_hit, branch_all = areas[area]
         print(f"{area + '/':28} {line_hit:5}/{line_all:<5} {percent(line_hit, line_all):5.1f}% "
               f"{branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}%")
-    line_hit = sum(values[0] for values in per_unit.values())
-    line_all = sum(values[1] for values in per_unit.values())
-    branch_hit = sum(values[2] for values in per_unit.values())
-    branch_all = sum(values[3] for values in per_unit.values())
-    line_percent = percent(line_hit, line_all)
-    branch_percent = percent(branch_hit, branch_all)
-    print(f"{'Total':28} {line_hit:5}/{line_all:<5} {line_percent:5.1f}% "
-          f"{branch_hit:5}/{branch_all:<5} {branch_percent:5.1f}%")
+    totals = {}
+    for block, title in BLOCKS.items():
+        values = [sum(counts[index] for path, counts in per_unit.items() if block_of(path) == block)
+                  for index in range(4)]
+        line_hit, line_all, branch_hit, branch_all = values
+        totals[block] = (percent(line_hit, line_all), percent(branch_hit, branch_all), line_all)
+        print(f"{title:28} {line_hit:5}/{line_all:<5} {totals[block][0]:5.1f}% "
+              f"{branch_hit:5}/{branch_all:<5} {totals[block][1]:5.1f}%"
+              f"{'' if block in judged else '  (not judged)'}")
 
     print(f"\nExclusions ({sum(excluded.values())} points):")
     for rule in exclusions:
         print(f"  {rule.shown}: {rule.used} points, {rule.reason}")
-        if not rule.used:
+        if not rule.used and rule.block in judged:
             problems.append(f"exclusion {rule.shown} matches no coverage point")
 
     missed = [row for row in cover_points if not row[2]]
@@ -301,15 +330,25 @@ def main():
 
     print(f"\n{test_count} test runs, {len(set(coverage_files))} coverage files, "
           f"missed lines and branches in {(build / 'missed.txt').relative_to(ROOT)}")
-    for target, value in (("line", line_percent), ("branch", branch_percent)):
-        if value < TARGET_PERCENT:
-            problems.append(f"{target} coverage {value:.1f}% is below {TARGET_PERCENT:.0f}%")
+    # An empty block would pass on nothing, so it fails
+    for block in judged:
+        line_percent, branch_percent, line_all = totals[block]
+        title = BLOCKS[block].lower()
+        if not line_all:
+            problems.append(f"no line of the {title} was measured")
+        for target, value in (("line", line_percent), ("branch", branch_percent)):
+            if value < TARGET_PERCENT:
+                problems.append(f"{title} {target} coverage {value:.1f}% is below "
+                                f"{TARGET_PERCENT:.0f}%")
     for problem in problems:
         print(f"FAIL {problem}")
-    print(f"line {line_percent:.1f}%, branch {branch_percent:.1f}%, target {TARGET_PERCENT:.0f}%: "
-          f"{'FAILED' if problems else 'passed'}")
-    # Test runs and the two targets, each a check
-    checks = test_count + 2
+    for block in judged:
+        line_percent, branch_percent, _ = totals[block]
+        print(f"{BLOCKS[block].lower()}: line {line_percent:.1f}%, branch {branch_percent:.1f}%, "
+              f"target {TARGET_PERCENT:.0f}%")
+    print(f"coverage {'FAILED' if problems else 'passed'}")
+    # Test runs and two targets per block, each a check
+    checks = test_count + 2 * len(judged)
     print(f"coverage: {max(0, checks - len(problems))} passed, {len(problems)} failed")
     return 1 if problems else 0
 

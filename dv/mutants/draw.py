@@ -8,13 +8,35 @@ import re
 import subprocess
 import sys
 import tempfile
+from dataclasses import dataclass
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 RETIRED = ROOT / "dv" / "mutants" / "retired.csv"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
-UNIT_FOLDERS = ("tx", "rx", "ctrl")
 TOTAL = 30
+
+
+@dataclass(frozen=True)
+class Block:
+    """Where a block's unit RTL and unit tests live, and its own table, names and seed."""
+    table: pathlib.Path
+    prefix: str
+    seed: str
+    sources: str
+    unit_folders: tuple
+    file_prefix: str
+    tests: str
+
+
+# Both blocks share the retired list, and their names never collide
+BLOCKS = {
+    "engine": Block(table=ROOT / "dv" / "mutants" / "mutants.csv", prefix="M",
+                    seed="goldfield-mutants-1", sources="rtl/*/gft_*.sv",
+                    unit_folders=("tx", "rx", "ctrl"), file_prefix="gft_", tests="dv/unit"),
+    "feed": Block(table=ROOT / "dv" / "mutants" / "feed_mutants.csv", prefix="F",
+                  seed="goldfield-feed-mutants-1", sources="rtl/feed/gft_feed_*.sv",
+                  unit_folders=("feed",), file_prefix="gft_feed_", tests="dv/feed/unit"),
+}
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -57,34 +79,34 @@ SYSTEM_TASK = re.compile(r"\$(display|error|fatal|warning|info|write)")
 RESET_BRANCH = re.compile(r"^if \(!rst_n\) begin")
 
 
-def test_folders(root):
+def test_folders(root, block):
     """RTL files listed by each unit test folder."""
     folders = {}
-    for listing in sorted(root.glob("dv/unit/*/files.f")):
+    for listing in sorted(root.glob(f"{block.tests}/*/files.f")):
         words = re.sub(r"(//|#).*", "", listing.read_text()).split()
         folders[listing.parent.name] = {root / word for word in words if word.endswith(".sv")}
     return folders
 
 
-def unit_files(root):
+def unit_files(root, block):
     """Map every unit RTL file to the test folder that exercises it most closely.
 
     Where several folders list a file, we prefer the one named after it, then
     the one with the fewest unit files, which is the unit's own harness.
     """
-    folders = test_folders(root)
+    folders = test_folders(root, block)
     owners = {}
-    for path in sorted(root.glob("rtl/*/gft_*.sv")):
-        if path.parent.name not in UNIT_FOLDERS or path.name.endswith("_pkg.sv"):
+    for path in sorted(root.glob(block.sources)):
+        if path.parent.name not in block.unit_folders or path.name.endswith("_pkg.sv"):
             continue
         listing = [name for name, files in folders.items() if path in files]
         if not listing:
             print(f"no test folder lists {path.relative_to(root)}, not drawn", file=sys.stderr)
             continue
-        stem = path.stem.removeprefix("gft_")
+        stem = path.stem.removeprefix(block.file_prefix)
 
         def closeness(name):
-            own = sum(p.parent.name in UNIT_FOLDERS for p in folders[name])
+            own = sum(p.parent.name in block.unit_folders for p in folders[name])
             return (name != stem, own, name)
 
         owners[path] = min(listing, key=closeness)
@@ -154,14 +176,14 @@ def kind_of(text, operator):
     return "data"
 
 
-def candidates(root):
+def candidates(root, block):
     """Lines that an operator changes and whose text is unique in the file.
 
     The run finds a row again by its text once its line has moved, so a line
     that occurs twice would leave the table at the first edit above it.
     """
     found = []
-    for path, unit in unit_files(root).items():
+    for path, unit in unit_files(root, block).items():
         texts = [line.strip() for line in path.read_text().splitlines()]
         for number, text in code_lines(path):
             operator, new = mutate(text)
@@ -201,12 +223,16 @@ def shuf(items, count, seed):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--table", type=pathlib.Path, default=TABLE)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
+    parser.add_argument("--table", type=pathlib.Path, help="default: the block's own table")
     parser.add_argument("--total", type=int, default=TOTAL,
                         help="rows the table should hold, half of them control")
-    parser.add_argument("--seed", default="goldfield-mutants-1")
+    parser.add_argument("--seed", help="default: the block's own seed")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
     args = parser.parse_args()
+    block = BLOCKS[args.block]
+    args.table = args.table or block.table
+    args.seed = args.seed or block.seed
 
     existing = []
     if args.table.exists():
@@ -221,7 +247,7 @@ def main():
     # is taken when either its number or its text matches a row.
     taken_lines = {(row["file"], row["line"]) for row in existing}
     taken_texts = {(row["file"], row["old"]) for row in existing}
-    pool = [row for row in candidates(ROOT)
+    pool = [row for row in candidates(ROOT, block)
             if (row["file"], row["line"]) not in taken_lines
             and (row["file"], row["old"]) not in taken_texts]
     if args.list:
@@ -241,12 +267,13 @@ def main():
         added += [by_key[key] for key in picked]
 
     # Names are never reused, not even those of rows that left the table
-    numbers = [int(row["id"].lstrip("M")) for row in existing + retired]
+    numbers = [int(row["id"][len(block.prefix):]) for row in existing + retired
+               if row["id"].startswith(block.prefix)]
     next_id = max(numbers, default=0) + 1
     rows = list(existing)
     for row in added:
         row = {field: row.get(field, "") for field in FIELDS}
-        row["id"] = f"M{next_id:02d}"
+        row["id"] = f"{block.prefix}{next_id:02d}"
         row["status"] = "not run"
         rows.append(row)
         next_id += 1

@@ -9,7 +9,11 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+# Table and unit test folders of each block
+BLOCKS = {
+    "engine": (ROOT / "dv" / "mutants" / "mutants.csv", ROOT / "dv" / "unit"),
+    "feed": (ROOT / "dv" / "mutants" / "feed_mutants.csv", ROOT / "dv" / "feed" / "unit"),
+}
 sys.path.insert(0, str(ROOT / "dv"))
 from run_tests import read_file_list  # noqa: E402
 
@@ -18,10 +22,10 @@ DEPTH = 4
 TIMEOUT_S = 3600
 
 
-def design_files(unit):
+def design_files(tests, unit):
     """The unit's RTL without checkers and testbench files; macro models are read as black boxes."""
     files = []
-    for word in read_file_list(ROOT / "dv" / "unit" / unit / "files.f"):
+    for word in read_file_list(tests / unit / "files.f"):
         path = Path(word)
         if path.suffix not in (".sv", ".v") or not path.is_relative_to(ROOT / "rtl"):
             continue
@@ -44,10 +48,10 @@ def read_command(files, top):
     return f"read_slang {blackboxes} --top {top} {names}\nprep -top {top}\n"
 
 
-def prove(row, work, jobs):
+def prove(row, tests, work, jobs):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
-    files = design_files(row["unit"])
+    files = design_files(tests, row["unit"])
     target = ROOT / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
@@ -83,10 +87,12 @@ def prove(row, work, jobs):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="+", help="table rows to prove, such as M20")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
     parser.add_argument("--build", default=str(ROOT / "build" / "equivalence"))
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
-    with open(TABLE, newline="") as table:
+    table_path, tests = BLOCKS[args.block]
+    with open(table_path, newline="") as table:
         rows = {row["id"]: row for row in csv.DictReader(table)}
     failed = 0
     for name in args.ids:
@@ -94,7 +100,7 @@ def main():
             print(f"{name}: no such row")
             failed += 1
             continue
-        message, proved = prove(rows[name], Path(args.build).resolve() / name, args.jobs)
+        message, proved = prove(rows[name], tests, Path(args.build).resolve() / name, args.jobs)
         print(message)
         failed += not proved
     print(f"{len(args.ids) - failed} passed, {failed} failed")

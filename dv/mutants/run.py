@@ -16,10 +16,15 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 RETIRED = ROOT / "dv" / "mutants" / "retired.csv"
 RETIRED_FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "reason"]
-KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
+# Table, unit test folders and known-issues list of each block
+BLOCKS = {
+    "engine": (ROOT / "dv" / "mutants" / "mutants.csv", "dv/unit",
+               ROOT / "doc" / "known_issues.rst"),
+    "feed": (ROOT / "dv" / "mutants" / "feed_mutants.csv", "dv/feed/unit",
+             ROOT / "doc" / "feed" / "known_issues.rst"),
+}
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
 MAX_WAIVED = 2
 MUTANT_TIMEOUT_S = 480
@@ -36,10 +41,10 @@ FOLDER_FAIL = re.compile(r"^\s+FAIL\s+(\S+?)(:| \(known issue\)|$)")
 FOLDER_ERROR = re.compile(r"^\s+ERROR (.*)")
 
 
-def known_issue_names():
-    if not KNOWN_ISSUES.is_file():
+def known_issue_names(known_issues):
+    if not known_issues.is_file():
         return set()
-    return set(re.findall(r"``([\w.]+)``", KNOWN_ISSUES.read_text()))
+    return set(re.findall(r"``([\w.]+)``", known_issues.read_text()))
 
 
 def copy_repository(source, target):
@@ -67,13 +72,14 @@ def stop(process):
 class Run:
     """One `make test` of a unit folder in a repository copy, watched while it runs."""
 
-    def __init__(self, name, unit, work):
+    def __init__(self, name, unit, tests, work):
         self.name = name
         self.unit = unit
+        self.folder = f"{tests}/{unit}"
         self.work = work
         self.repository = work / "repo"
         self.build = work / "build"
-        self.folder_build = self.build / "test" / "dv" / "unit" / unit
+        self.folder_build = self.build / "test" / self.folder
         self.log = work / "make.log"
         self.process = None
         self.done = threading.Event()
@@ -90,7 +96,7 @@ class Run:
 
     def start(self):
         command = ["make", "--no-print-directory", "-C", str(self.repository), "test",
-                   f"TESTS=dv/unit/{self.unit}", f"BUILD={self.build}"]
+                   f"TESTS={self.folder}", f"BUILD={self.build}"]
         self.started = time.monotonic()
         with open(self.log, "w") as log:
             self.process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
@@ -168,13 +174,14 @@ class Run:
 
 
 class Campaign:
-    def __init__(self, rows, build, jobs, timeout, keep):
+    def __init__(self, rows, tests, known_issues, build, jobs, timeout, keep):
         self.rows = rows
+        self.tests = tests
         self.build = build
         self.jobs = jobs
         self.timeout = timeout
         self.keep = keep
-        self.known = known_issue_names()
+        self.known = known_issue_names(known_issues)
         self.baselines = {}
         self.snapshot = build / "snapshot"
 
@@ -249,7 +256,7 @@ class Campaign:
 
     def apply_and_run(self, row):
         unit = row["unit"]
-        run = Run(row["id"], unit, self.workspace(row["id"]))
+        run = Run(row["id"], unit, self.tests, self.workspace(row["id"]))
         copy_repository(self.snapshot, run.repository)
         path = run.repository / row["file"]
         lines = path.read_text().splitlines(keepends=True)
@@ -323,7 +330,7 @@ class Campaign:
         units = sorted({row["unit"] for row in self.rows},
                        key=lambda unit: -sum(row["unit"] == unit for row in self.rows))
         for unit in units:
-            self.baselines[unit] = Run(f"baseline-{unit}", unit,
+            self.baselines[unit] = Run(f"baseline-{unit}", unit, self.tests,
                                        self.workspace(f"baseline-{unit}"))
         outcomes = {}
         with concurrent.futures.ThreadPoolExecutor(max_workers=self.jobs) as pool:
@@ -367,7 +374,8 @@ def write_table(path, rows):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="*", help="unit test folders whose rows run (default all)")
-    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
+    parser.add_argument("--table", type=Path, help="default: the block's own table")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=MUTANT_TIMEOUT_S,
@@ -376,6 +384,12 @@ def main():
     args = parser.parse_args()
 
     started = time.monotonic()
+    default_table, tests, known_issues = BLOCKS[args.block]
+    args.table = args.table or default_table
+    if not args.table.is_file():
+        print(f"no mutant table {args.table}", file=sys.stderr)
+        print("0 passed, 1 failed")
+        return 1
     table = read_table(args.table)
     unknown = set(args.units) - {row["unit"] for row in table}
     if unknown:
@@ -389,7 +403,7 @@ def main():
     args.build = args.build.resolve()
     args.build.mkdir(parents=True, exist_ok=True)
 
-    campaign = Campaign(rows, args.build, args.jobs, args.timeout, args.keep)
+    campaign = Campaign(rows, tests, known_issues, args.build, args.jobs, args.timeout, args.keep)
     outcomes, bases = campaign.run()
 
     # A unit whose tests do not run unmutated gives no verdict on its rows.
