@@ -243,6 +243,8 @@ package gft_pkg;
     logic [GFT_SESSION_W-1:0] session;
     logic        errored;   // ended in an error block or muted
     logic        flushed;   // dropped before its start block was loaded
+    logic        committed; // order past its commit point
+    logic [GFT_CELL_W-1:0] first_cell; // first pool cell of an order's message
     logic [31:0] ack;       // ACK number carried
     logic [31:0] right_edge; // advertised right edge carried
   } gft_frame_end_t;
@@ -361,6 +363,7 @@ package gft_pkg;
   // Countable events, one bit each; every unit drives only its own fields.
   // The first field is the highest counter index.
   typedef struct packed {
+    logic mac_tx_oversize;
     logic pcs_rx_local_fault;
     logic pcs_hi_ber;
     logic pcs_illegal_sequence;

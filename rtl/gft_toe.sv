@@ -361,7 +361,6 @@ module gft_toe
     .arb_pool_req           (arb_pool_req),
     .pool_arb_message       (pool_arb_message),
     .slow_arb_host_pending  (slow_arb_host_pending),
-    .pcsrx_arb_link         (pcsrx_all_link),
     .arb_frame_cmd_valid    (arb_frame_cmd_valid),
     .arb_frame_cmd          (arb_frame_cmd),
     .frame_arb_ready        (frame_arb_ready),

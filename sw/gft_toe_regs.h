@@ -25,7 +25,7 @@
 #define GFT_HOST_LEVEL            0x0054u
 #define GFT_COUNT(i)              ((unsigned)(i) < 32u ? 0x0080u + 4u * (unsigned)(i) \
                                                      : 0x0060u + 4u * ((unsigned)(i) - 32u))
-#define GFT_COUNTERS              35u
+#define GFT_COUNTERS              36u
 #define GFT_STG_PEER_MAC_LO       0x0100u
 #define GFT_STG_PEER_MAC_HI       0x0104u
 #define GFT_STG_PEER_IP           0x0108u
@@ -226,7 +226,7 @@ enum gft_template_op {
 
 /* Event counters, COUNT(i) */
 enum gft_event {
-    GFT_EVENT_RESERVED = 0,
+    GFT_EVENT_HOST_TX_DROP = 0,
     GFT_EVENT_TCP_TX_FREEZE = 1,
     GFT_EVENT_PURE_ACK_FRAME = 2,
     GFT_EVENT_RETRANSMIT_FRAME = 3,
@@ -260,7 +260,8 @@ enum gft_event {
     GFT_EVENT_PCS_ERRORED_BLOCK = 31,
     GFT_EVENT_PCS_ILLEGAL_SEQUENCE = 32,
     GFT_EVENT_PCS_HI_BER = 33,
-    GFT_EVENT_PCS_RX_LOCAL_FAULT = 34
+    GFT_EVENT_PCS_RX_LOCAL_FAULT = 34,
+    GFT_EVENT_MAC_TX_OVERSIZE = 35
 };
 
 /* Strategy port reply codes */

@@ -6,12 +6,10 @@ from env import regmap as rm
 from env.model import Template
 from env.tb import simple_order, standard_setup, wait_done, wait_start
 from scenarios.control import settings
-from scenarios.link import (REACTION, TxWatch, column_status_cycle, counter_deltas, counters, max_frame_cycles,
-                            send_fault_sets, status_edge)
+from scenarios.link import REACTION, TxWatch, counter_deltas, counters, max_frame_cycles, remote_fault
 from scenarios.wire import WireLog
 
 RETRANS_BOUND = 256
-FAULT_SETS = 300
 
 
 def resend_limit(tb):
@@ -23,23 +21,6 @@ def resend_limit(tb):
 def templates():
     return {0: Template(bytes((k * 11) & 0xFF for k in range(512)), [(30, 4)], 480, 0x4141),
             1: Template(bytes((k * 3) & 0xFF for k in range(64)), [(8, 4)], 40, 0x4242)}
-
-
-async def remote_fault(tb, label):
-    """The peer sends remote fault ordered sets.
-
-    Returns the last cycle a read saw the fault and the cycle in which it fell in STATUS, from the 128th
-    column without a set, which is in the 64th block after the last set.
-    """
-    await tb.until(lambda: not tb.rx_columns, 5000, f"{label}: empty receive queue")
-    last_set = len(tb.rx_block_log) + FAULT_SETS - 1
-    send_fault_sets(tb, "remote", FAULT_SETS)
-    await tb.poll(rm.STATUS, rm.REMOTE_FAULT, rm.REMOTE_FAULT, limit=2000)
-    tb.model.link_fault = True
-    last_fault, _ = await status_edge(tb, rm.REMOTE_FAULT | rm.LOCAL_FAULT, 0, limit=20000)
-    tb.model.link_fault = False
-    fell = await column_status_cycle(tb, last_set + 64)
-    return last_fault, fell
 
 
 def copies(wire, session, seq):
@@ -78,7 +59,7 @@ async def case_cut_committed(tb, wire, label):
 
 
 async def case_cut_uncommitted(tb, wire, label):
-    """An uncommitted order is cut while an earlier message waits for its ACK: that message goes again."""
+    """An uncommitted order is cut while an earlier message waits for its ACK: nothing goes again."""
     session = tb.model.sessions[0]
     await tb.until(lambda: session.snd_una == session.snd_nxt, 4000, f"{label}: ACK of the earlier orders")
     await tb.cycles(100)
@@ -94,20 +75,15 @@ async def case_cut_uncommitted(tb, wire, label):
     fault = cocotb.start_soon(remote_fault(tb, label))
     if await wait_done(tb, order) != rm.OUT_LINK_FAULT:
         tb.error(f"{label}: uncommitted order cut by the fault ended {rm.outcome_name(order.outcome)}")
-    last_fault, fell = await fault
-    await tb.until(lambda: len(copies(wire, session, earlier.seq)) > 1
-                   or tb.cycle > fell + resend_limit(tb) + 2000,
-                   resend_limit(tb) + 3000, f"{label}: retransmission of the earlier message")
+    _, fell = await fault
+    await tb.until(lambda: tb.cycle > fell + resend_limit(tb) + 2000, resend_limit(tb) + 3000,
+                   f"{label}: time for a retransmission")
     sent = copies(wire, session, earlier.seq)
     delay = None
-    if len(sent) < 2:
-        tb.error(f"{label}: the unacknowledged message was not sent again within {resend_limit(tb) + 2000} cycles of "
-                 f"the link coming back")
-    else:
+    if len(sent) > 1:
         delay = sent[1].start - 1 - fell
-        if delay > resend_limit(tb):
-            tb.error(f"{label}: the unacknowledged message's start block loaded {delay} cycles after the fault fell "
-                     f"in STATUS (limit {resend_limit(tb)})")
+        tb.error(f"{label}: the earlier message was sent again {delay} cycles after the fault fell, although the "
+                 f"cut order never reached its commit point")
     tb.peer.ack_policy = "every"
     tb.peer.send_ack(0)
     await tb.quiesce()

@@ -46,7 +46,9 @@ module gft_frame_termination_formal
   logic                          mac_frame_end;
   gft_events_t                   mac_events;
 
-  gft_mac_tx u_mac_tx (
+  gft_mac_tx #(
+      .MAX_BLOCKS(MAX_BLOCKS)
+  ) u_mac_tx (
       .clk                 (clk),
       .rst_n               (rst_n),
       .gbx_mactx_load      (gbx_request),
@@ -74,42 +76,12 @@ module gft_frame_termination_formal
       .pcstx_gbx_block  (block)
   );
 
-  // Frame builder model. It may present any pre-block, but a start pre-block
-  // never carries the last frame byte, and a frame it opens ends with an eof
-  // or error pre-block at most MAX_BLOCKS pre-blocks after its start. A start
-  // on the bypass comes only between frames and with no pre-block presented.
-  logic               builder_open;
-  logic [COUNT_W-1:0] builder_blocks;
-
+  // Frame builder. It may present any pre-block in any cycle, frames of any
+  // length included. The one rule kept is the start bypass contract: the
+  // bypass asks for a start only in a cycle that presents no pre-block.
   always_comb begin
     if (bypass_start) begin
-      assume (!frame_valid && !builder_open);
-    end
-    if (frame_valid && preblock.sof) begin
-      assume (!preblock.eof);
-    end
-    if (frame_valid && builder_open && (builder_blocks >= COUNT_W'(MAX_BLOCKS - 1))) begin
-      assume (preblock.eof || preblock.error);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      builder_open   <= 1'b0;
-      builder_blocks <= '0;
-    end else if (mac_pop && mac_start) begin
-      builder_open   <= 1'b1;
-      builder_blocks <= COUNT_W'(1);
-    end else if (mac_pop) begin
-      if (preblock.sof) begin
-        builder_open   <= !preblock.error;
-        builder_blocks <= COUNT_W'(1);
-      end else if (builder_open) begin
-        builder_blocks <= builder_blocks + 1'b1;
-        if (preblock.eof || preblock.error) begin
-          builder_open <= 1'b0;
-        end
-      end
+      assume (!frame_valid);
     end
   end
 
@@ -242,6 +214,9 @@ module gft_frame_termination_formal
   c_error_in_frame :
   cover property (@(posedge clk) rst_n && taken && wire_open && is_error);
 
+  c_oversize_cut :
+  cover property (@(posedge clk) rst_n && gbx_request && u_mac_tx.oversize);
+
   c_start_after_error_gap :
   cover property (@(posedge clk) rst_n && taken && history_valid && is_start && error_two_back);
 
@@ -282,12 +257,13 @@ module gft_frame_termination_formal
 
     mac_state_ok = u_pcs_tx.frame_open == (u_mac_tx.in_frame || u_mac_tx.tail_pending);
     if (u_mac_tx.in_frame) begin
-      mac_state_ok = mac_state_ok && builder_open && (loaded_blocks + 1'b1 == builder_blocks)
-          && (builder_blocks < COUNT_W'(MAX_BLOCKS));
+      mac_state_ok = mac_state_ok && (loaded_blocks + 1'b1 == COUNT_W'(u_mac_tx.frame_blocks))
+          && (COUNT_W'(u_mac_tx.frame_blocks) < COUNT_W'(MAX_BLOCKS));
     end
     if (u_mac_tx.tail_pending) begin
-      mac_state_ok = mac_state_ok && !u_mac_tx.in_frame && (loaded_blocks + 1'b1 == builder_blocks)
-          && (builder_blocks <= COUNT_W'(MAX_BLOCKS));
+      mac_state_ok = mac_state_ok && !u_mac_tx.in_frame
+          && (loaded_blocks + 1'b1 == COUNT_W'(u_mac_tx.frame_blocks))
+          && (COUNT_W'(u_mac_tx.frame_blocks) <= COUNT_W'(MAX_BLOCKS));
     end
   end
 

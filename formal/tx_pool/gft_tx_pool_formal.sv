@@ -797,7 +797,7 @@ module gft_tx_pool_formal
           lists_ok = 1'b0;
         end
       end else if (u_pool.u_lists.nonempty[s] || u_pool.u_lists.lock[s]
-          || u_pool.u_lists.remove_pending[s]) begin
+          || u_pool.u_lists.remove_pending[s] || u_pool.u_lists.cut[s]) begin
         lists_ok = 1'b0;
       end
     end
@@ -818,7 +818,7 @@ module gft_tx_pool_formal
     for (int c = 0; c < NUM_CELLS; c++) begin
       logic [SESSION_INDEX_W-1:0] session;
       logic                       tail_here;
-      int unsigned                members;
+      logic [TXC_COUNT_W:0]       members;
       session = cell_session[c][SESSION_INDEX_W-1:0];
       tail_here = list_nonempty[session] && (list_tail[session] == cell_index_t'(c));
       if ((cell_state[c] == CELL_LISTED) && (!message_first[cell_message[c]]
@@ -826,16 +826,16 @@ module gft_tx_pool_formal
         messages_ok = 1'b0;
       end
       if (message_first[c]) begin
-        members = 0;
+        members = '0;
         for (int d = 0; d < NUM_CELLS; d++) begin
           if ((cell_state[d] == CELL_LISTED) && (cell_message[d] == cell_index_t'(c))) begin
-            members++;
+            members = members + 1'b1;
           end
         end
         if ((cell_state[c] != CELL_LISTED) || (cell_message[c] != cell_index_t'(c))
             || (32'(cell_session[c]) >= NUM_SESSIONS) || !list_nonempty[session]
             || (message_count[c] == '0) || (32'(message_count[c]) > GFT_MSG_CELLS)
-            || (members != 32'(message_count[c]))
+            || (members != (TXC_COUNT_W + 1)'(message_count[c]))
             || (TXC_COUNT_W'(2'((table_message[c].length - 1'b1) >> 7)) + 1'b1 != message_count[c])
             || (table_message[c].cells[0][CELL_INDEX_W-1:0] != cell_index_t'(c))) begin
           messages_ok = 1'b0;
@@ -878,9 +878,14 @@ module gft_tx_pool_formal
     end
 
     // The read in flight is the head of its session, and the registered
-    // table words are those of that cell.
-    read_ok = !(u_pool.u_lists.op_valid && u_pool.u_lists.decide_valid);
-    if (u_pool.u_lists.op_valid) begin
+    // table words are those of that cell. A lookup of a cut message reads
+    // another cell, and its answer changes no list.
+    read_ok = !(u_pool.u_lists.op_valid && u_pool.u_lists.decide_valid)
+        && !(u_pool.u_lists.op_cut && !u_pool.u_lists.op_lookup)
+        && !(u_pool.u_lists.decide_cut && !u_pool.u_lists.decide_lookup)
+        && !(u_pool.u_lists.op_valid && (32'(u_pool.u_lists.op_session) >= NUM_SESSIONS))
+        && !(u_pool.u_lists.decide_valid && (32'(u_pool.u_lists.decide_session) >= NUM_SESSIONS));
+    if (u_pool.u_lists.op_valid && !u_pool.u_lists.op_cut) begin
       logic [SESSION_INDEX_W-1:0] session;
       cell_index_t                next;
       session = u_pool.u_lists.op_session[SESSION_INDEX_W-1:0];
@@ -894,7 +899,7 @@ module gft_tx_pool_formal
         read_ok = 1'b0;
       end
     end
-    if (u_pool.u_lists.decide_valid) begin
+    if (u_pool.u_lists.decide_valid && !u_pool.u_lists.decide_cut) begin
       logic [SESSION_INDEX_W-1:0] session;
       session = u_pool.u_lists.decide_session[SESSION_INDEX_W-1:0];
       if ((32'(u_pool.u_lists.decide_session) >= NUM_SESSIONS) || !list_nonempty[session]
@@ -903,6 +908,88 @@ module gft_tx_pool_formal
           || ((list_tail[session] != u_pool.u_lists.decide_cell)
               && (u_pool.u_lists.next_cell != table_link[u_pool.u_lists.decide_cell]))) begin
         read_ok = 1'b0;
+      end
+    end
+  end
+
+  // Whole-pool invariants for the induction: every cell is in exactly one
+  // place, each list holds as many cells as its count, a list ends at its
+  // tail, and each message's cells are the chain its record names.
+  logic partition_ok;
+  logic lengths_ok;
+  logic tails_ok;
+  logic chains_ok;
+
+  always_comb begin
+    partition_ok = 1'b1;
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      logic in_reservation;
+      logic in_message;
+      in_reservation = 1'b0;
+      in_message = 1'b0;
+      for (int j = 0; j < GFT_MSG_CELLS; j++) begin
+        if (reservation_open && (j < int'(reservation_count)) && (reservation_cell[j] == cell_index_t'(c))) begin
+          in_reservation = 1'b1;
+        end
+      end
+      for (int m = 0; m < NUM_CELLS; m++) begin
+        for (int j = 0; j < GFT_MSG_CELLS; j++) begin
+          if (message_first[m] && (j < int'(message_count[m]))
+              && (table_message[m].cells[j][CELL_INDEX_W-1:0] == cell_index_t'(c))) begin
+            in_message = 1'b1;
+          end
+        end
+      end
+      if (2'(in_free_side[c]) + 2'(in_return[c]) + 2'(in_reservation) + 2'(in_message) != 2'd1) begin
+        partition_ok = 1'b0;
+      end
+      if (in_message != (cell_state[c] == CELL_LISTED)) begin
+        partition_ok = 1'b0;
+      end
+    end
+
+    lengths_ok = 1'b1;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      logic [COUNT_W-1:0] chained;
+      chained = '0;
+      for (int m = 0; m < NUM_CELLS; m++) begin
+        if (message_first[m] && (cell_session[m] == GFT_SESSION_W'(s))) begin
+          chained = chained + COUNT_W'(message_count[m]);
+        end
+      end
+      if ((chained != listed_cells[s]) || (list_length[s] > listed_cells[s])) begin
+        lengths_ok = 1'b0;
+      end
+    end
+
+    tails_ok = 1'b1;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (list_nonempty[s] && (u_pool.u_lists.tail_last[s]
+          != table_message[list_tail[s]].cells[2'(message_count[list_tail[s]] - 1'b1)][CELL_INDEX_W-1:0])) begin
+        tails_ok = 1'b0;
+      end
+    end
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      for (int d = 0; d < c; d++) begin
+        if (message_first[c] && message_first[d] && (cell_session[c] == cell_session[d])
+            && (message_rank[c] == message_rank[d])) begin
+          tails_ok = 1'b0;
+        end
+      end
+    end
+
+    chains_ok = 1'b1;
+    for (int m = 0; m < NUM_CELLS; m++) begin
+      if (message_first[m]) begin
+        for (int j = 0; j < GFT_MSG_CELLS; j++) begin
+          if ((j < int'(message_count[m]))
+              && (cell_session[table_message[m].cells[j][CELL_INDEX_W-1:0]] != cell_session[m])) begin
+            chains_ok = 1'b0;
+          end
+        end
+        if (32'(message_count[m]) != 32'(2'((table_message[m].length - 1'b1) >> 7)) + 1) begin
+          chains_ok = 1'b0;
+        end
       end
     end
   end
@@ -923,6 +1010,30 @@ module gft_tx_pool_formal
     always_comb begin
       if (rst_n) begin
         a_table_read : assert (read_ok);
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        a_partition : assert (!pool_all_ready || partition_ok);
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        a_list_lengths : assert (lengths_ok);
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        a_list_tails : assert (tails_ok);
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        a_message_chains : assert (chains_ok);
       end
     end
   end

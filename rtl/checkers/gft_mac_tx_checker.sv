@@ -1,7 +1,10 @@
 // Pre-block handshake and gap assertions for gft_mac_tx
 module gft_mac_tx_checker
   import gft_pkg::*;
-(
+#(
+    parameter int unsigned MAX_BLOCKS = 192,
+    localparam int unsigned BLOCKS_W = $clog2(MAX_BLOCKS + 1)
+) (
     input logic                clk,
     input logic                rst_n,
     input logic                gbx_mactx_load,
@@ -20,7 +23,9 @@ module gft_mac_tx_checker
     input logic                mactx_pcstx_start,
     input logic                in_frame,
     input logic                tail_pending,
-    input logic          [3:0] gap_bytes
+    input logic          [3:0] gap_bytes,
+    input logic [BLOCKS_W-1:0] frame_blocks,
+    input logic                oversize
 );
 
   logic fault;
@@ -161,6 +166,18 @@ module gft_mac_tx_checker
     |-> frame_mactx_preblock.crc_mask == 8'hff >> (3'd7 - frame_mactx_preblock.last_lane))
   else $error("gft_mac_tx: CRC mask of the last block does not end at its last lane");
 
+  // Frame length guard. The frame-termination proof shows the same bound on
+  // the wire whatever the frame builder presents.
+  a_frame_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_frame |-> 32'(frame_blocks) < MAX_BLOCKS)
+  else $error("gft_mac_tx: frame open after %0d blocks", frame_blocks);
+
+  a_oversize_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gbx_mactx_load && oversize |-> mactx_frame_end && mactx_pcstx_xgmii.ctrl == 8'hff)
+  else $error("gft_mac_tx: over-long frame not cut by an error block");
+
   // Coverage
   c_tail_block :
   cover property (@(posedge clk) disable iff (!rst_n) gbx_mactx_load && tail_pending);
@@ -174,7 +191,9 @@ module gft_mac_tx_checker
 
 endmodule
 
-bind gft_mac_tx gft_mac_tx_checker u_mac_tx_checker (
+bind gft_mac_tx gft_mac_tx_checker #(
+    .MAX_BLOCKS(MAX_BLOCKS)
+) u_mac_tx_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .gbx_mactx_load         (gbx_mactx_load),
@@ -190,5 +209,7 @@ bind gft_mac_tx gft_mac_tx_checker u_mac_tx_checker (
     .mactx_pcstx_start      (mactx_pcstx_start),
     .in_frame               (in_frame),
     .tail_pending           (tail_pending),
-    .gap_bytes              (gap_bytes)
+    .gap_bytes              (gap_bytes),
+    .frame_blocks           (frame_blocks),
+    .oversize               (oversize)
 );

@@ -22,11 +22,12 @@ module gft_tx_arb_checker
     input logic           [GFT_SESSIONS-1:0] ack_in_flight,
     input logic           [GFT_SESSIONS-1:0] retrans_in_flight,
     input logic                              end_order_cut,
-    input logic           [GFT_SESSIONS-1:0] retrans_pending
+    input logic           [GFT_SESSIONS-1:0] cut_pending
 );
 
-  // An order frame cut by a link fault leaves its session asking for a
-  // retransmission, unless the session has closed meanwhile.
+  // A committed order frame cut on the wire leaves its session asking for a
+  // retransmission of that message, unless the session has closed meanwhile.
+  // An uncommitted one asks for nothing.
   logic                     cut_q;
   logic [GFT_SESSION_W-1:0] cut_session_q;
 
@@ -37,9 +38,16 @@ module gft_tx_arb_checker
 
   a_cut_order_requests :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cut_q |-> retrans_pending[cut_session_q] || !tcptx_arb_req.open[cut_session_q])
-  else $error("gft_tx_arb: order of session %0d cut by a fault asked for no retransmission",
+      cut_q |-> cut_pending[cut_session_q] || !tcptx_arb_req.open[cut_session_q])
+  else $error("gft_tx_arb: committed order of session %0d cut on the wire asked for no retransmission",
               cut_session_q);
+
+  a_uncommitted_cut_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_arb_frame_end.valid && (frame_arb_frame_end.kind == GFT_FRAME_ORDER)
+      && !frame_arb_frame_end.committed && !cut_pending[frame_arb_frame_end.session]
+      |=> !cut_pending[$past(frame_arb_frame_end.session)])
+  else $error("gft_tx_arb: uncommitted order end asked for a retransmission");
 
   // Orders pass straight through in their accept cycle
   a_order_through :
@@ -125,5 +133,5 @@ bind gft_tx_arb gft_tx_arb_checker u_tx_arb_checker (
     .ack_in_flight      (ack_in_flight),
     .retrans_in_flight  (retrans_in_flight),
     .end_order_cut      (end_order_cut),
-    .retrans_pending    (retrans_pending)
+    .cut_pending        (cut_pending)
 );

@@ -46,7 +46,10 @@ module gft_tx_pool_checker
     input logic                                   free_pop,
     input logic            [    CELL_INDEX_W-1:0] free_head,
     input logic            [    CELL_INDEX_W-1:0] prefetch             [TXC_PREFETCH_SLOTS],
-    input logic            [    CELL_INDEX_W-1:0] return_cell          [8]
+    input logic            [    CELL_INDEX_W-1:0] return_cell          [8],
+    input logic            [    GFT_SESSIONS-1:0] lists_nonempty,
+    input logic            [    CELL_INDEX_W-1:0] lists_tail           [GFT_SESSIONS],
+    input logic            [    CELL_INDEX_W-1:0] lists_tail_last      [GFT_SESSIONS]
 );
 
   // Owner of every cell, followed from the pool's own transfers
@@ -145,6 +148,7 @@ module gft_tx_pool_checker
   logic        [   TXC_COUNT_W-1:0] message_count [NUM_CELLS];
   logic        [  CELL_INDEX_W-1:0] message_next  [NUM_CELLS];
   logic        [  CELL_INDEX_W-1:0] cell_message  [NUM_CELLS];
+  logic        [  CELL_INDEX_W-1:0] message_last  [NUM_CELLS];
   logic        [  GFT_SESSIONS-1:0] list_nonempty;
   logic        [  CELL_INDEX_W-1:0] list_head     [GFT_SESSIONS];
   logic        [  CELL_INDEX_W-1:0] list_tail     [GFT_SESSIONS];
@@ -161,6 +165,7 @@ module gft_tx_pool_checker
         message_count[c] <= '0;
         message_next[c]  <= '0;
         cell_message[c]  <= '0;
+        message_last[c]  <= '0;
       end
       for (int s = 0; s < GFT_SESSIONS; s++) begin
         list_head[s] <= '0;
@@ -190,6 +195,7 @@ module gft_tx_pool_checker
       end
       if (tcptx_pool_req.commit.valid) begin
         message_count[commit_first] <= reservation_count;
+        message_last[commit_first]  <= reservation_cell[2'(reservation_count-1'b1)];
         for (int j = 0; j < GFT_MSG_CELLS; j++) begin
           if (j < int'(reservation_count)) begin
             cell_message[reservation_cell[j]] <= commit_first;
@@ -315,6 +321,93 @@ module gft_tx_pool_checker
       free_unique_ok = 1'b0;
     end
   end
+
+  // Whole-pool invariants of the proof: every cell in exactly one place, each
+  // list as long as its session's listed cells, each list ending at the tail
+  // the pool keeps, and each message as many cells as its chain holds
+  logic        [NUM_CELLS-1:0] in_prefetch;
+  logic        [NUM_CELLS-1:0] in_return;
+  logic                        partition_ok;
+  logic                        lengths_ok;
+  logic                        tails_ok;
+  logic                        chains_ok;
+  int unsigned                 chain_cells   [NUM_CELLS];
+  int unsigned                 message_cells [GFT_SESSIONS];
+  int unsigned                 listed_cells  [GFT_SESSIONS];
+
+  always_comb begin
+    in_prefetch = '0;
+    in_return   = '0;
+    for (int i = 0; i < TXC_PREFETCH_SLOTS; i++) begin
+      if (i < int'(prefetch_count)) begin
+        in_prefetch[prefetch[i]] = 1'b1;
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (i < int'(return_count)) begin
+        in_return[return_cell[i]] = 1'b1;
+      end
+    end
+
+    partition_ok = 1'b1;
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      chain_cells[c] = 0;
+    end
+    for (int s = 0; s < GFT_SESSIONS; s++) begin
+      message_cells[s] = 0;
+      listed_cells[s]  = 0;
+    end
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      if (3'(in_free_list[c]) + 3'(in_prefetch[c]) + 3'(in_return[c]) + 3'(owner[c] == OWNER_RESERVED)
+          + 3'(owner[c] == OWNER_LISTED) != 3'd1) begin
+        partition_ok = 1'b0;
+      end
+      if (owner[c] == OWNER_LISTED) begin
+        chain_cells[cell_message[c]]++;
+        listed_cells[owner_session[c]]++;
+      end
+    end
+
+    chains_ok = 1'b1;
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      if ((owner[c] == OWNER_LISTED) && (cell_message[c] == CELL_INDEX_W'(c))) begin
+        message_cells[owner_session[c]] += int'(message_count[c]);
+        if (chain_cells[c] != int'(message_count[c])) begin
+          chains_ok = 1'b0;
+        end
+      end
+    end
+    lengths_ok = 1'b1;
+    for (int s = 0; s < GFT_SESSIONS; s++) begin
+      if (message_cells[s] != listed_cells[s]) begin
+        lengths_ok = 1'b0;
+      end
+    end
+
+    tails_ok = lists_nonempty == list_nonempty;
+    for (int s = 0; s < GFT_SESSIONS; s++) begin
+      if (list_nonempty[s] && ((lists_tail[s] != list_tail[s])
+          || (lists_tail_last[s] != message_last[list_tail[s]]))) begin
+        tails_ok = 1'b0;
+      end
+    end
+  end
+
+  a_partition :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_all_ready |-> partition_ok)
+  else $error("gft_tx_pool: a cell is in no place or in two");
+
+  a_list_lengths :
+  assert property (@(posedge clk) disable iff (!rst_n) lengths_ok)
+  else $error("gft_tx_pool: a session list does not hold its listed cells");
+
+  a_list_tails :
+  assert property (@(posedge clk) disable iff (!rst_n) tails_ok)
+  else $error("gft_tx_pool: a session list does not end at its tail");
+
+  a_message_chains :
+  assert property (@(posedge clk) disable iff (!rst_n) chains_ok)
+  else $error("gft_tx_pool: a message's cell count differs from its chain");
 
   a_reserve_free :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_ok)
@@ -649,5 +742,8 @@ bind gft_tx_pool gft_tx_pool_checker #(
     .free_pop             (free_pop),
     .free_head            (free_head),
     .prefetch             (prefetch),
-    .return_cell          (return_cell)
+    .return_cell          (return_cell),
+    .lists_nonempty       (u_lists.nonempty),
+    .lists_tail           (u_lists.tail),
+    .lists_tail_last      (u_lists.tail_last)
 );

@@ -1,13 +1,18 @@
 // Transmit MAC: turns the frame builder's pre-blocks into XGMII-like words for
 // the PCS in the same cycle. It adds the start character, the FCS and the
 // terminate, holds the inter-frame gap and cuts a frame with an error block on
-// an abort, a link fault or an empty FIFO. State moves only on a gearbox load.
+// an abort, a link fault, an empty FIFO or a frame that runs past MAX_BLOCKS
+// blocks. State moves only on a gearbox load.
 // A start block requested on the start bypass carries no frame bytes, so it is
 // only passed on to the PCS, which keeps it encoded and scrambled in advance.
 module gft_mac_tx
   import gft_pkg::*;
   import gft_crc32_pkg::*;
-(
+#(
+    // Pre-blocks of the longest frame, its start block included (1522 bytes
+    // with FCS after a lane 4 start)
+    parameter int unsigned MAX_BLOCKS = 192
+) (
     input  logic                clk,
     input  logic                rst_n,
     input  logic                gbx_mactx_load,
@@ -34,6 +39,8 @@ module gft_mac_tx
   localparam logic [GAP_W-1:0] GAP_FULL = 4'd12;
   localparam logic [GAP_W-1:0] GAP_LANE4 = 4'd8;
   localparam logic [2:0] LAST_LANE_FITS = 3'd2;
+  localparam int unsigned BLOCKS_W = $clog2(MAX_BLOCKS + 1);
+  localparam logic [BLOCKS_W-1:0] LAST_BLOCK = BLOCKS_W'(MAX_BLOCKS - 1);
 
   localparam gft_xgmii_t XGMII_ERROR = '{ctrl: 8'hff, data: {LANES{GFT_CHAR_ERROR}}};
   localparam gft_xgmii_t XGMII_REMOTE_FAULT = '{
@@ -58,13 +65,23 @@ module gft_mac_tx
   assign fault    = pcsrx_mactx_link.local_fault || pcsrx_mactx_link.remote_fault;
 
   // State
-  logic             in_frame;
-  logic             tail_pending;
-  logic [      2:0] tail_lanes;
-  logic [     31:0] tail_fcs;
-  logic [     31:0] crc;
-  logic [GAP_W-1:0] gap_bytes;
-  logic [      1:0] start_ok;
+  logic                in_frame;
+  logic                tail_pending;
+  logic [         2:0] tail_lanes;
+  logic [        31:0] tail_fcs;
+  logic [        31:0] crc;
+  logic [   GAP_W-1:0] gap_bytes;
+  logic [         1:0] start_ok;
+  logic [BLOCKS_W-1:0] frame_blocks;
+  logic                too_long;
+  logic                oversize;
+
+  // Pre-block MAX_BLOCKS - 1 of a frame must be its last. Otherwise it goes
+  // out as an error block, so no fault of the frame builder can hold a frame
+  // open on the wire.
+  assign too_long = in_frame && (frame_blocks == LAST_BLOCK) && !preblock.eof;
+  assign oversize = too_long && frame_mactx_valid && !fault
+                    && !preblock.error && !preblock.mute && !preblock.sof;
 
   // CRC terms. The register part of every byte count depends only on flops, so
   // it settles early and only the data part is on the late pre-block path.
@@ -124,7 +141,7 @@ module gft_mac_tx
       tail_abort = frame_mactx_valid && preblock.error && !preblock.sof;
       action = fault || tail_abort ? SEND_ERROR : SEND_TAIL;
     end else if (in_frame) begin
-      if (fault || !frame_mactx_valid || preblock.error || preblock.mute || preblock.sof) begin
+      if (fault || too_long || !frame_mactx_valid || preblock.error || preblock.mute || preblock.sof) begin
         action = SEND_ERROR;
       end else if (preblock.eof) begin
         action = SEND_LAST;
@@ -312,6 +329,17 @@ module gft_mac_tx
     end
   end
 
+  // Blocks of the frame on the wire, its start block included
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_blocks <= '0;
+    end else if (gbx_mactx_load && (start_take || action == SEND_START)) begin
+      frame_blocks <= BLOCKS_W'(1);
+    end else if (gbx_mactx_load && in_frame) begin
+      frame_blocks <= frame_blocks + 1'b1;
+    end
+  end
+
   // CRC and the spilled FCS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,6 +371,7 @@ module gft_mac_tx
       mactx_regs_events                    <= '0;
       mactx_regs_events.mac_tx_frame       <= gbx_mactx_load && term_sent;
       mactx_regs_events.mac_tx_error_block <= gbx_mactx_load && action == SEND_ERROR;
+      mactx_regs_events.mac_tx_oversize    <= gbx_mactx_load && oversize;
     end
   end
 

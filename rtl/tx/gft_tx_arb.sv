@@ -21,10 +21,6 @@ module gft_tx_arb
     output arb_pool_t  arb_pool_req,
     input  pool_arb_t  pool_arb_message,
     input  logic       slow_arb_host_pending,
-    // Only the two fault bits are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  gft_link_t  pcsrx_arb_link,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic           arb_frame_cmd_valid,
     output gft_frame_cmd_t arb_frame_cmd,
@@ -76,6 +72,8 @@ module gft_tx_arb
 
   // Request state
   logic       [GFT_SESSIONS-1:0] retrans_pending;
+  logic       [GFT_SESSIONS-1:0] cut_pending;
+  logic       [GFT_SESSIONS-1:0] cut_in_flight;
   logic       [GFT_SESSIONS-1:0] reissue;
   logic       [GFT_SESSIONS-1:0] probe_pending;
   logic       [GFT_SESSIONS-1:0] ack_in_flight;
@@ -97,7 +95,8 @@ module gft_tx_arb
   // A probe still waits until no pure ACK of its session is in flight.
   assign ack_requests = ((tcptx_arb_req.ack_due & ~ack_granted_q & ~probe_in_flight)
                          | (probe_pending & ~ack_in_flight)) & tcptx_arb_req.open;
-  assign retrans_requests = (retrans_hold == '0) ? (retrans_pending & tcptx_arb_req.open & ~retrans_in_flight) : '0;
+  assign retrans_requests = (retrans_hold == '0)
+                            ? ((retrans_pending | cut_pending) & tcptx_arb_req.open & ~retrans_in_flight) : '0;
   assign host_request = slow_arb_host_pending && !host_in_flight && (host_quiet == '0);
 
   // Wait ages and bounds
@@ -132,7 +131,7 @@ module gft_tx_arb
         end else if (ack_age[s] != '1) begin
           ack_age[s] <= ack_age[s] + 1'b1;
         end
-        if (!tcptx_arb_req.open[s] || !(retrans_pending[s] || retrans_in_flight[s])) begin
+        if (!tcptx_arb_req.open[s] || !(retrans_pending[s] || cut_pending[s] || retrans_in_flight[s])) begin
           retrans_age[s] <= '0;
         end else if (retrans_age[s] != '1) begin
           retrans_age[s] <= retrans_age[s] + 1'b1;
@@ -211,6 +210,7 @@ module gft_tx_arb
   logic           [GFT_SESSION_W-1:0] chosen_session;
   logic                               chosen_over;
   logic                               chosen_probe;
+  logic                               chosen_cut;
   gft_frame_cmd_t                     command;
   logic                               grant;
   logic                               pool_answer;
@@ -236,6 +236,7 @@ module gft_tx_arb
       chosen_session <= '0;
       chosen_over <= 1'b0;
       chosen_probe <= 1'b0;
+      chosen_cut <= 1'b0;
     end else begin
       case (state)
         PICK: begin
@@ -245,6 +246,7 @@ module gft_tx_arb
             chosen_session <= pick_session;
             chosen_over <= pick_over;
             chosen_probe <= probe_pending[pick_session] && !ack_in_flight[pick_session];
+            chosen_cut <= cut_pending[pick_session];
           end
         end
         BUILD: begin
@@ -340,6 +342,7 @@ module gft_tx_arb
       arb_pool_req.lock <= 1'b1;
       arb_pool_req.reissue <= reissue[chosen_session];
       arb_pool_req.unlock <= present_drop && (chosen_class == CLASS_RETRANS);
+      arb_pool_req.cut <= chosen_cut;
     end
   end
 
@@ -396,33 +399,25 @@ module gft_tx_arb
   logic end_retrans;
   logic end_redo;
   logic end_order_cut;
-  logic fault;
-  logic fault_q;
 
   assign end_ack = frame_arb_frame_end.valid && (frame_arb_frame_end.kind == GFT_FRAME_ACK);
   assign end_retrans = frame_arb_frame_end.valid && (frame_arb_frame_end.kind == GFT_FRAME_RETRANS);
   assign end_redo = frame_arb_frame_end.flushed || frame_arb_frame_end.errored;
 
-  // An order frame cut by a link fault asks for its session's head at once.
-  // The pool holds the lookup until the muted run has completed the copy,
-  // and the frame builder holds the grant until the link is back. The fault
-  // of the cycle before counts too, in case the end report trails it.
-  assign fault = pcsrx_arb_link.local_fault || pcsrx_arb_link.remote_fault;
+  // A committed order cut on the wire asks at once for a retransmission of
+  // its own message, which the pool keeps as its session's cut message. The
+  // pool holds the lookup until the muted run has completed the copy, and
+  // the frame builder holds the grant until the link is back. An order cut
+  // before its commit point sent nothing that counts, so it asks for nothing.
   assign end_order_cut = frame_arb_frame_end.valid && (frame_arb_frame_end.kind == GFT_FRAME_ORDER)
                       && frame_arb_frame_end.errored && !frame_arb_frame_end.flushed
-                      && (fault || fault_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fault_q <= 1'b0;
-    end else begin
-      fault_q <= fault;
-    end
-  end
+                      && frame_arb_frame_end.committed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retrans_pending <= '0;
+      cut_pending <= '0;
+      cut_in_flight <= '0;
       reissue <= '0;
       probe_pending <= '0;
       ack_granted_q <= '0;
@@ -465,35 +460,51 @@ module gft_tx_arb
           probe_pending[s] <= 1'b1;
         end
 
-        // Retransmissions
+        // Retransmissions, of the head or of the cut message. The cut one
+        // goes first when both are asked for.
         if (granted_here && (chosen_class == CLASS_RETRANS)) begin
           retrans_in_flight[s] <= 1'b1;
-          retrans_pending[s] <= 1'b0;
-          reissue[s] <= 1'b0;
+          cut_in_flight[s] <= chosen_cut;
+          if (chosen_cut) begin
+            cut_pending[s] <= 1'b0;
+          end else begin
+            retrans_pending[s] <= 1'b0;
+            reissue[s] <= 1'b0;
+          end
         end else if (end_retrans && ended_here) begin
           retrans_in_flight[s] <= 1'b0;
-          if (end_redo) begin
+          if (end_redo && cut_in_flight[s]) begin
+            cut_pending[s] <= 1'b1;
+          end else if (end_redo) begin
             retrans_pending[s] <= 1'b1;
             reissue[s] <= 1'b1;
           end
         end
-        // A lookup given back before its grant asks again as a reissue, so
-        // it is dropped if an ACK has moved the head meanwhile.
-        if (present_drop && (chosen_class == CLASS_RETRANS) && chosen_here) begin
+        // A head lookup given back before its grant asks again as a reissue,
+        // so it is dropped if an ACK has moved the head meanwhile.
+        if (present_drop && (chosen_class == CLASS_RETRANS) && chosen_here && !chosen_cut) begin
           reissue[s] <= 1'b1;
         end
         if (pool_answer && chosen_here && !pool_arb_message.present && !pool_arb_message.hold) begin
-          retrans_pending[s] <= 1'b0;
-          reissue[s] <= 1'b0;
+          if (chosen_cut) begin
+            cut_pending[s] <= 1'b0;
+          end else begin
+            retrans_pending[s] <= 1'b0;
+            reissue[s] <= 1'b0;
+          end
         end
-        if (tcptx_arb_req.retrans_set[s] || (end_order_cut && ended_here)) begin
+        if (tcptx_arb_req.retrans_set[s]) begin
           retrans_pending[s] <= 1'b1;
           reissue[s] <= 1'b0;
+        end
+        if (end_order_cut && ended_here) begin
+          cut_pending[s] <= 1'b1;
         end
 
         if (!tcptx_arb_req.open[s]) begin
           probe_pending[s] <= 1'b0;
           retrans_pending[s] <= 1'b0;
+          cut_pending[s] <= 1'b0;
           reissue[s] <= 1'b0;
         end
       end

@@ -19,6 +19,7 @@ module gft_tx_block
     input logic               frame_block_lane4,
     input gft_template_desc_t frame_block_desc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic               frame_block_host_lane4,
     input logic               frame_block_stop,
 
     // Header
@@ -76,6 +77,21 @@ module gft_tx_block
   placement_t             placement;
   logic       [     63:0] hold;
   logic       [POS_W-1:0] host_bytes;
+
+  // A host frame takes its lane from the frame control until its first
+  // block after the start is built.
+  logic             lane_open;
+  logic             lane4;
+  logic [POS_W-1:0] payload_at;
+
+  always_comb begin
+    lane_open  = geometry.kind == GFT_FRAME_HOST && block == BLK_W'(1);
+    lane4      = lane_open ? frame_block_host_lane4 : geometry.lane4;
+    payload_at = geometry.payload_at;
+    if (lane_open) begin
+      payload_at = frame_block_host_lane4 ? POS_W'(12) : POS_W'(8);
+    end
+  end
 
   assign block_frame_geometry = geometry;
 
@@ -169,8 +185,8 @@ module gft_tx_block
                       && fetch_build_last && build_fetch_take;
     padded = host_length_now < MIN_FRAME_POS ? MIN_FRAME_POS : host_length_now;
     if (host_last_now) begin
-      payload_end = geometry.payload_at + host_length_now;
-      frame_end   = geometry.payload_at + padded;
+      payload_end = payload_at + host_length_now;
+      frame_end   = payload_at + padded;
     end else begin
       payload_end = geometry.payload_end;
       frame_end   = geometry.frame_end;
@@ -182,11 +198,11 @@ module gft_tx_block
   logic             needs_chunk;
   logic             can_build;
 
-  assign first_payload_block = geometry.payload_at[POS_W-1:3];
+  assign first_payload_block = payload_at[POS_W-1:3];
 
   always_comb begin
     logic [POS_W-1:0] chunk_start;
-    chunk_start = {block, 3'd0} + POS_W'(geometry.payload_at[2:0]);
+    chunk_start = {block, 3'd0} + POS_W'(payload_at[2:0]);
     if (geometry.kind == GFT_FRAME_HOST) begin
       needs_chunk = block >= first_payload_block && !host_end_known;
     end else begin
@@ -210,7 +226,7 @@ module gft_tx_block
     end else if (block == '0) begin
       header_quad = '0;
     end else begin
-      header_quad = 5'(block) + 5'(block) - 5'd1 - (geometry.lane4 ? 5'd1 : 5'd0);
+      header_quad = 5'(block) + 5'(block) - 5'd1 - (lane4 ? 5'd1 : 5'd0);
     end
   end
 
@@ -237,11 +253,11 @@ module gft_tx_block
     header_window = extended[4*header_quad+:8];
 
     pair = {fetch_build_data, hold};
-    payload_window = pair[8*(8-geometry.payload_at[2:0])+:64];
+    payload_window = pair[8*(8-payload_at[2:0])+:64];
 
-    past_sfd = at_or_after(geometry.lane4 ? POS_W'(11) : POS_W'(7), block);
-    past_preamble = at_or_after(geometry.lane4 ? POS_W'(12) : POS_W'(8), block);
-    past_header = at_or_after(geometry.payload_at, block);
+    past_sfd = at_or_after(lane4 ? POS_W'(11) : POS_W'(7), block);
+    past_preamble = at_or_after(lane4 ? POS_W'(12) : POS_W'(8), block);
+    past_header = at_or_after(payload_at, block);
     past_payload = at_or_after(payload_end, block);
     past_frame = at_or_after(frame_end, block);
     last_byte = frame_end - POS_W'(1);
@@ -250,7 +266,7 @@ module gft_tx_block
     entry = '0;
     entry.index = block;
     entry.block.crc_mask = past_preamble & ~past_frame;
-    entry.block.start_lane4 = geometry.lane4;
+    entry.block.start_lane4 = lane4;
     entry.block.eof = end_block == block;
     entry.block.last_lane = last_byte[2:0];
     for (int j = 0; j < LANES; j++) begin
@@ -315,9 +331,7 @@ module gft_tx_block
     start_block = '0;
     start_block.sof = 1'b1;
     start_block.start_lane4 = frame_block_lane4;
-    start_block.data        = frame_block_lane4
-        ? {{3{GFT_PREAMBLE}}, 40'd0}
-        : {GFT_SFD, {6{GFT_PREAMBLE}}, 8'h00};
+    start_block.data = start_preamble(frame_block_lane4);
   end
 
   always_comb begin
@@ -366,6 +380,10 @@ module gft_tx_block
         block <= block + BLK_W'(1);
         if (entry.block.eof) begin
           done <= 1'b1;
+        end
+        if (lane_open) begin
+          geometry.lane4      <= lane4;
+          geometry.payload_at <= payload_at;
         end
         if (build_fetch_take) begin
           hold       <= fetch_build_data;

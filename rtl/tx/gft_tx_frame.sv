@@ -86,6 +86,7 @@ module gft_tx_frame
   logic                                           build_start;
   gft_frame_cmd_t                                 build_cmd;
   logic                                           build_lane4;
+  logic                                           build_host_lane4;
   logic                                           build_stop;
   gft_template_desc_t                             block_desc;
   logic               [                2:0]       block_room;
@@ -158,6 +159,7 @@ module gft_tx_frame
       .frame_build_start       (build_start),
       .frame_build_cmd         (build_cmd),
       .frame_build_lane4       (build_lane4),
+      .frame_build_host_lane4  (build_host_lane4),
       .frame_build_stop        (build_stop),
       .frame_block_desc        (block_desc),
       .frame_block_room        (block_room),
@@ -264,6 +266,7 @@ module gft_tx_frame
       .frame_block_start       (build_start),
       .frame_block_cmd         (build_cmd),
       .frame_block_lane4       (build_lane4),
+      .frame_block_host_lane4  (build_host_lane4),
       .frame_block_desc        (block_desc),
       .frame_block_stop        (build_stop),
       .header_build_ts         (header_ts),

@@ -64,6 +64,7 @@ module gft_tx_frame_control
     output logic                     frame_build_start,
     output gft_frame_cmd_t           frame_build_cmd,
     output logic                     frame_build_lane4,
+    output logic                     frame_build_host_lane4,
     output logic                     frame_build_stop,
     output gft_template_desc_t       frame_block_desc,
     output logic               [2:0] frame_block_room,
@@ -109,6 +110,7 @@ module gft_tx_frame_control
   gft_frame_cmd_t pending_other;
   slot_t          current;
   logic           current_lane4;
+  logic           current_lane_open;
   logic           current_started;
   logic           current_errored;
   logic           current_muted;
@@ -154,6 +156,15 @@ module gft_tx_frame_control
     return lane4 ? start_ok[1] : start_ok[0];
   endfunction
 
+  // A host frame is primed two cycles after its start at the earliest, and the
+  // gap may allow lane 0 by then. So its lane stays open, following the gap,
+  // until the block builder takes the first host word.
+  logic live_lane4;
+  logic current_lane4_now;
+
+  assign live_lane4 = mactx_frame_start_ok[0] ? 1'b0 : next_lane4;
+  assign current_lane4_now = current_lane_open ? live_lane4 : current_lane4;
+
   logic current_primed;
   logic current_sof_ok;
   logic current_sof_ready;
@@ -163,7 +174,7 @@ module gft_tx_frame_control
                           || fetch_build_primed;
   // An unbounded non-order frame does not start while an order waits
   assign current_sof_ok = !fault && lane_ok(
-      current_lane4, mactx_frame_start_ok
+      current_lane4_now, mactx_frame_start_ok
   ) && current_primed && !(current_is_order && current_aborted_now) &&
       !(!current_is_order && !current.cmd.bounded && pending_order.valid);
   assign current_sof_ready = !fifo_empty && head.block.sof && current_sof_ok;
@@ -247,7 +258,7 @@ module gft_tx_frame_control
     if (start_cmd.kind == GFT_FRAME_ORDER) begin
       start_lane4 = start_cmd.start_lane4;
     end else begin
-      start_lane4 = mactx_frame_start_ok[0] ? 1'b0 : next_lane4;
+      start_lane4 = live_lane4;
     end
   end
 
@@ -315,6 +326,10 @@ module gft_tx_frame_control
       frame_mactx_preblock.data  = merged;
       frame_mactx_preblock.error = head_error;
       frame_mactx_preblock.mute  = current_muted;
+      if (head.block.sof && current.cmd.kind == GFT_FRAME_HOST) begin
+        frame_mactx_preblock.start_lane4 = current_lane4_now;
+        frame_mactx_preblock.data        = start_preamble(current_lane4_now);
+      end
     end
     frame_mactx_valid = head_valid;
   end
@@ -405,6 +420,8 @@ module gft_tx_frame_control
       frame_all_frame_end.kind       = current.cmd.kind;
       frame_all_frame_end.session    = current.cmd.session;
       frame_all_frame_end.errored    = end_errored;
+      frame_all_frame_end.committed  = current_is_order && current_committed_now;
+      frame_all_frame_end.first_cell = current.cmd.cells[0];
       frame_all_frame_end.ack        = header_frame_ack;
       frame_all_frame_end.right_edge = header_frame_right_edge;
     end else if (report_count != '0) begin
@@ -464,6 +481,7 @@ module gft_tx_frame_control
       pending_other       <= '0;
       current             <= '0;
       current_lane4       <= 1'b0;
+      current_lane_open   <= 1'b0;
       current_started     <= 1'b0;
       current_errored     <= 1'b0;
       current_muted       <= 1'b0;
@@ -501,6 +519,7 @@ module gft_tx_frame_control
         current.committed  <= start_committed;
         current.aborted    <= 1'b0;
         current_lane4      <= start_lane4;
+        current_lane_open  <= start_cmd.kind == GFT_FRAME_HOST;
         current_started    <= popped_sof;
         current_errored    <= 1'b0;
         current_muted      <= 1'b0;
@@ -512,6 +531,10 @@ module gft_tx_frame_control
         current.aborted   <= current_aborted_now;
         if (popped_sof) begin
           current_started <= 1'b1;
+        end
+        if (current_lane_open) begin
+          current_lane4     <= live_lane4;
+          current_lane_open <= !block_frame_push && !stop_current;
         end
         if (popped_error || (tail_load && tail_error) || end_unexpected) begin
           current_errored <= 1'b1;
@@ -648,6 +671,7 @@ module gft_tx_frame_control
   assign frame_build_start = start_now;
   assign frame_build_cmd = start_cmd;
   assign frame_build_lane4 = start_lane4;
+  assign frame_build_host_lane4 = live_lane4;
   assign frame_build_stop = stop_current;
   assign frame_block_desc = template_all_desc[start_cmd.template_id];
   assign frame_block_room = 3'(FIFO_DEPTH) - 3'(fifo_count);

@@ -48,6 +48,11 @@ package gft_tx_frame_pkg;
     logic [POS_W-1:0]                      comp_first;
   } placement_t;
 
+  // Preamble bytes of a start block
+  function automatic logic [63:0] start_preamble(input logic lane4);
+    return lane4 ? {{3{GFT_PREAMBLE}}, 40'd0} : {GFT_SFD, {6{GFT_PREAMBLE}}, 8'h00};
+  endfunction
+
   // Header length from the layout bits
   function automatic logic [6:0] header_length(input logic ts_en, input logic vlan_en);
     return 7'(HDR_BASE) + (vlan_en ? 7'(VLAN_BYTES) : 7'd0) + (ts_en ? 7'(TS_BYTES) : 7'd0);

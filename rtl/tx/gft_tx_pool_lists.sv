@@ -1,9 +1,11 @@
 // Per-session message lists of the retransmit pool. One read of the message
-// and link tables is in flight at a time: either a head lookup for the
-// arbiter or a reclaimer probe of one session's head. The table words are
-// registered before the decision, which takes a cycle of its own. The
-// reclaimer takes sessions round-robin and pops a head that snd_una covers
-// completely, that is fully written and that no retransmission holds.
+// and link tables is in flight at a time: either a lookup for the arbiter of
+// a session's head or of its cut message, or a reclaimer probe of one
+// session's head. The table words are registered before the decision, which
+// takes a cycle of its own. The reclaimer takes sessions round-robin and pops
+// a head that snd_una covers completely, that is fully written and that no
+// retransmission holds. A committed order cut on the wire is kept as its
+// session's cut message until a retransmission of it ends on the wire.
 module gft_tx_pool_lists
   import gft_pkg::*;
   import gft_txc_pkg::*;
@@ -27,7 +29,7 @@ module gft_tx_pool_lists
     input  arb_pool_t arb_pool_req,
     output pool_arb_t pool_arb_message,
 
-    // Only the kind and session of a frame end release a lock.
+    // The ACK fields of a frame end are not used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input gft_frame_end_t frame_pool_frame_end,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -51,6 +53,8 @@ module gft_tx_pool_lists
   logic        [GFT_SESSIONS-1:0] nonempty;
   logic        [GFT_SESSIONS-1:0] lock;
   cell_index_t                    lock_cell        [GFT_SESSIONS];
+  logic        [GFT_SESSIONS-1:0] cut;
+  cell_index_t                    cut_cell         [GFT_SESSIONS];
   logic        [GFT_SESSIONS-1:0] remove_pending;
   logic        [   NUM_CELLS-1:0] written;
 
@@ -113,6 +117,7 @@ module gft_tx_pool_lists
   logic [GFT_SESSION_W-1:0] lookup_session;
   logic                     lookup_lock;
   logic                     lookup_reissue;
+  logic                     lookup_cut;
   logic                     lookup_issue;
   logic                     lookup_empty;
 
@@ -122,11 +127,13 @@ module gft_tx_pool_lists
       lookup_session <= '0;
       lookup_lock <= 1'b0;
       lookup_reissue <= 1'b0;
+      lookup_cut <= 1'b0;
     end else if (arb_pool_req.valid) begin
       lookup_valid <= 1'b1;
       lookup_session <= arb_pool_req.session;
       lookup_lock <= arb_pool_req.lock;
       lookup_reissue <= arb_pool_req.reissue;
+      lookup_cut <= arb_pool_req.cut;
     end else if (lookup_issue || lookup_empty) begin
       lookup_valid <= 1'b0;
     end
@@ -172,6 +179,7 @@ module gft_tx_pool_lists
   logic                            op_lookup;
   logic                            op_lock;
   logic                            op_reissue;
+  logic                            op_cut;
   logic        [GFT_SESSION_W-1:0] op_session;
   cell_index_t                     op_cell;
   logic                            bypass_valid;
@@ -183,17 +191,23 @@ module gft_tx_pool_lists
   logic                            decide_lookup;
   logic                            decide_lock;
   logic                            decide_reissue;
+  logic                            decide_cut;
   logic        [GFT_SESSION_W-1:0] decide_session;
   cell_index_t                     decide_cell;
   logic                            table_idle;
 
   assign table_idle = !op_valid && !decide_valid;
-  assign lookup_empty = table_idle && lookup_valid && !nonempty[lookup_session];
-  assign lookup_issue = table_idle && lookup_valid && nonempty[lookup_session];
+  // A cut lookup whose message has gone is answered at once, as for an
+  // empty list.
+  logic lookup_found;
+
+  assign lookup_found = nonempty[lookup_session] && (!lookup_cut || cut[lookup_session]);
+  assign lookup_empty = table_idle && lookup_valid && !lookup_found;
+  assign lookup_issue = table_idle && lookup_valid && lookup_found;
   assign issue = lookup_issue || (table_idle && !lookup_valid && reclaim_any);
   assign issue_session = lookup_valid ? lookup_session : reclaim_pick;
   assign table_read = issue;
-  assign table_read_cell = head[issue_session];
+  assign table_read_cell = lookup_valid && lookup_cut ? cut_cell[issue_session] : head[issue_session];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,6 +215,7 @@ module gft_tx_pool_lists
       op_lookup <= 1'b0;
       op_lock <= 1'b0;
       op_reissue <= 1'b0;
+      op_cut <= 1'b0;
       op_session <= '0;
       op_cell <= '0;
       bypass_valid <= 1'b0;
@@ -211,6 +226,7 @@ module gft_tx_pool_lists
         op_lookup <= lookup_issue;
         op_lock <= lookup_lock;
         op_reissue <= lookup_reissue;
+        op_cut <= lookup_issue && lookup_cut;
         op_session <= issue_session;
         op_cell <= table_read_cell;
         // The link table returns the old word when it is written in the
@@ -232,6 +248,7 @@ module gft_tx_pool_lists
       decide_lookup  <= 1'b0;
       decide_lock    <= 1'b0;
       decide_reissue <= 1'b0;
+      decide_cut     <= 1'b0;
       decide_session <= '0;
       decide_cell    <= '0;
       record         <= '0;
@@ -242,6 +259,7 @@ module gft_tx_pool_lists
         decide_lookup  <= op_lookup;
         decide_lock    <= op_lock;
         decide_reissue <= op_reissue;
+        decide_cut     <= op_cut;
         decide_session <= op_session;
         decide_cell    <= op_cell;
         record         <= txc_message_t'(message_read_data);
@@ -261,6 +279,7 @@ module gft_tx_pool_lists
   logic         [ 1:0] record_last_slot;
   logic                locked;
   logic                same_head;
+  logic                cut_here;
   logic                force_free;
   logic                pop;
   logic                pop_last;
@@ -273,6 +292,7 @@ module gft_tx_pool_lists
   assign eligible = written[record.cells[record_last_slot][CELL_INDEX_W-1:0]];
   assign locked = lock[decide_session];
   assign same_head = (lock_cell[decide_session] == decide_cell);
+  assign cut_here = cut[decide_session] && (cut_cell[decide_session] == decide_cell);
   assign force_free = remove_pending[decide_session];
 
   assign pop = decide_valid && !decide_lookup && return_room && ((covered && eligible) || force_free);
@@ -283,7 +303,9 @@ module gft_tx_pool_lists
     respond_hold = 1'b0;
     if (locked) begin
       respond_hold = 1'b1;
-    end else if (decide_reissue && (covered || !same_head)) begin
+    end else if (decide_cut && (covered || !cut_here)) begin
+      respond_hold = 1'b0;
+    end else if (!decide_cut && decide_reissue && (covered || !same_head)) begin
       respond_hold = 1'b0;
     end else if (covered || !eligible) begin
       respond_hold = 1'b1;
@@ -356,16 +378,45 @@ module gft_tx_pool_lists
     end
   end
 
-  // Retransmission locks and removal
+  // Retransmission locks, cut messages and removal
+  logic retrans_end;
+  logic retrans_sent;
+  logic order_cut;
+
+  assign retrans_end = frame_pool_frame_end.valid && (frame_pool_frame_end.kind == GFT_FRAME_RETRANS);
+  assign retrans_sent = retrans_end && !frame_pool_frame_end.errored && !frame_pool_frame_end.flushed;
+  assign order_cut = frame_pool_frame_end.valid && (frame_pool_frame_end.kind == GFT_FRAME_ORDER)
+                  && frame_pool_frame_end.errored && !frame_pool_frame_end.flushed
+                  && frame_pool_frame_end.committed;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock <= '0;
+      cut <= '0;
       remove_pending <= '0;
       for (int s = 0; s < GFT_SESSIONS; s++) begin
         lock_cell[s] <= '0;
+        cut_cell[s] <= '0;
       end
     end else begin
       for (int s = 0; s < GFT_SESSIONS; s++) begin
+        logic ended_here;
+        logic cut_gone;
+        ended_here = frame_pool_frame_end.session == GFT_SESSION_W'(s);
+
+        // A second cut of the session while one waits is left to the usual
+        // retransmission rules, so only the older one is kept. Any
+        // retransmission of the cut message that ends whole clears it.
+        cut_gone = (retrans_sent && ended_here && lock[s] && (lock_cell[s] == cut_cell[s]))
+                || (pop && (decide_session == GFT_SESSION_W'(s)) && (decide_cell == cut_cell[s]))
+                || (remove_pending[s] && !nonempty[s]);
+        if (order_cut && ended_here && (!cut[s] || cut_gone)) begin
+          cut[s] <= 1'b1;
+          cut_cell[s] <= frame_pool_frame_end.first_cell[CELL_INDEX_W-1:0];
+        end else if (cut_gone) begin
+          cut[s] <= 1'b0;
+        end
+
         if (decide_valid && decide_lookup && decide_lock && respond_present
             && (decide_session == GFT_SESSION_W'(s))) begin
           lock[s] <= 1'b1;

@@ -64,6 +64,7 @@ package gft_txc_pkg;
     logic                     lock;
     logic                     reissue;  // again after a flush: drop unless the same head
     logic                     unlock;   // lookup answered but never granted
+    logic                     cut;      // the session's cut message, not its head
   } arb_pool_t;
 
   typedef struct packed {

@@ -109,7 +109,7 @@ COUNTERS = [
     "tcp_rx_checksum_error", "mac_tx_error_block", "mac_tx_frame",
     "mac_rx_code_error", "mac_rx_oversize", "mac_rx_runt", "mac_rx_crc_error",
     "mac_rx_good", "pcs_lock_lost", "pcs_errored_block",
-    "pcs_illegal_sequence", "pcs_hi_ber", "pcs_rx_local_fault",
+    "pcs_illegal_sequence", "pcs_hi_ber", "pcs_rx_local_fault", "mac_tx_oversize",
 ]
 
 

@@ -823,20 +823,20 @@ async def test_reset_mid_traffic(dut):
 
 @cocotb.test()
 async def test_receive_pcs_counters_and_status(dut):
-    """Counters 32 to 34 at 0x0060, reserved ones read zero, and a received local fault alone interrupts."""
+    """Counters 32 to 35 at 0x0060, reserved ones read zero, and a received local fault alone interrupts."""
     bench = Bench(dut, 31)
     await bench.start()
     rng = bench.rng
-    counts = [0] * 3
+    counts = [0] * 4
     for _ in range(200):
-        mask = rng.getrandbits(3)
+        mask = rng.getrandbits(4)
         await bench.pulse_events(mask << 32)
-        for j in range(3):
+        for j in range(4):
             counts[j] += mask >> j & 1
-    for j in range(3):
+    for j in range(4):
         value = await bench.read(0x060 + 4 * j)
         assert value == counts[j], f"COUNT[{32 + j}] is {value}, expected {counts[j]}"
-    for j in range(3, 8):
+    for j in range(4, 8):
         assert await bench.read(0x060 + 4 * j) == 0, f"reserved COUNT[{32 + j}] not zero"
     assert await bench.read(0x080) == 0, "an event above 31 counted in COUNT[0]"
 

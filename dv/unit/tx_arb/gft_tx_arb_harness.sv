@@ -21,7 +21,6 @@ module gft_tx_arb_harness
     input logic [   GFT_SESSIONS-1:0] retrans_set,
     input logic [   GFT_SESSIONS-1:0] probe_set,
     input logic                       host_pending,
-    input logic                       link_fault,
 
     output logic                     grant_valid,
     output logic [              1:0] grant_kind,
@@ -32,6 +31,7 @@ module gft_tx_arb_harness
     output logic [GFT_SESSION_W-1:0] lookup_session,
     output logic                     lookup_lock,
     output logic                     lookup_reissue,
+    output logic                     lookup_cut,
     input  logic                     answer_valid,
     input  logic                     answer_present,
     input  logic                     answer_hold,
@@ -52,7 +52,8 @@ module gft_tx_arb_harness
     input logic [              1:0] end_kind,
     input logic [GFT_SESSION_W-1:0] end_session,
     input logic                     end_flushed,
-    input logic                     end_errored
+    input logic                     end_errored,
+    input logic                     end_committed
 );
 
   gft_global_cfg_t gcfg;
@@ -65,12 +66,6 @@ module gft_tx_arb_harness
   gft_frame_cmd_t  command;
   /* verilator lint_on UNUSEDSIGNAL */
   gft_frame_end_t  frame_end;
-  gft_link_t       link;
-
-  always_comb begin
-    link = '0;
-    link.local_fault = link_fault;
-  end
 
   always_comb begin
     gcfg = '0;
@@ -103,6 +98,7 @@ module gft_tx_arb_harness
     frame_end.session = end_session;
     frame_end.flushed = end_flushed;
     frame_end.errored = end_errored;
+    frame_end.committed = end_committed;
   end
 
   gft_tx_arb u_tx_arb (
@@ -114,7 +110,6 @@ module gft_tx_arb_harness
       .arb_pool_req         (lookup),
       .pool_arb_message     (answer),
       .slow_arb_host_pending(host_pending),
-      .pcsrx_arb_link       (link),
       .arb_frame_cmd_valid  (cmd_valid),
       .arb_frame_cmd        (command),
       .frame_arb_ready      (frame_ready),
@@ -129,6 +124,7 @@ module gft_tx_arb_harness
   assign lookup_session = lookup.session;
   assign lookup_lock = lookup.lock;
   assign lookup_reissue = lookup.reissue;
+  assign lookup_cut = lookup.cut;
   assign cmd_kind = command.kind;
   assign cmd_session = command.session;
   assign cmd_tag = command.tag;

@@ -37,11 +37,13 @@ class ArbBench:
         self.retrans_set = set()
         self.probe_set = set()
         self.host_pending = False
-        self.link_fault = False
         self.dup_acks = [0] * SESSIONS
         self.ack_flight = [0] * SESSIONS
         self.host_frames = 0
         self.messages = {}
+        self.cut_messages = {}
+        self.cut_lookups = []
+        self.cut_next_retrans = False
         self.acked = set()
         self.held = set()
         self.lookup_cycles = []
@@ -91,7 +93,6 @@ class ArbBench:
         dut.probe_set.value = sum(1 << s for s in self.probe_set)
         self.retrans_set, self.probe_set = set(), set()
         dut.host_pending.value = int(self.host_pending)
-        dut.link_fault.value = int(self.link_fault)
         dut.frame_ready.value = int(self.ready())
         dut.order_valid.value = int(self.order is not None)
         dut.order_waiting.value = int(bool(self.orders_queued))
@@ -107,10 +108,11 @@ class ArbBench:
         end = self.ends.pop(0) if self.ends and self.ends[0][0] <= self.cycle else None
         dut.end_valid.value = int(end is not None)
         if end is not None:
-            _, kind, session, flushed, *errored = end
-            errored = bool(errored and errored[0])
+            _, kind, session, flushed, *rest = end
+            errored, committed = (list(rest) + [False, False])[:2]
             dut.end_kind.value, dut.end_session.value = kind, session
             dut.end_flushed.value, dut.end_errored.value = int(flushed), int(errored)
+            dut.end_committed.value = int(committed)
             if kind == KIND_ACK:
                 self.ack_flight[session] -= 1
             if kind == KIND_ACK and not flushed and self.ack_due[session]:
@@ -136,9 +138,11 @@ class ArbBench:
             session = read(dut.lookup_session)
             reissue = read(dut.lookup_reissue)
             assert read(dut.lookup_lock)
+            cut = read(dut.lookup_cut)
             self.lookups.append((session, reissue))
+            self.cut_lookups.append(cut)
             self.lookup_cycles.append(self.cycle)
-            head = self.messages.get(session)
+            head = (self.cut_messages if cut else self.messages).get(session)
             if session in self.held:
                 self.answers.append((self.cycle + 2, 0, 1, 0, 0))
             elif head is None or (reissue and session in self.acked):
@@ -171,7 +175,7 @@ class ArbBench:
                     w = self.waiting
                     self.waiting = None
                     self.wire_until = self.cycle + self.frame_length
-                    self.ends.append((self.wire_until, w["kind"], w["session"], False))
+                    self.ends.append(self.wire_end(w))
                     self.wire_log.append((w["kind"], w["bounded"]))
             elif self.orders_queued:
                 self.orders_queued.pop(0)
@@ -182,9 +186,16 @@ class ArbBench:
                 w = self.waiting
                 self.waiting = None
                 self.wire_until = self.cycle + self.frame_length
-                self.ends.append((self.wire_until, w["kind"], w["session"], False))
+                self.ends.append(self.wire_end(w))
                 self.wire_log.append((w["kind"], w["bounded"]))
         self.ends.sort(key=lambda e: e[0])
+
+    def wire_end(self, frame):
+        """End report of a frame put on the wire; the next retransmission may be cut."""
+        errored = frame["kind"] == KIND_RETRANS and self.cut_next_retrans
+        if errored:
+            self.cut_next_retrans = False
+        return (self.wire_until, frame["kind"], frame["session"], False, errored)
 
     async def run(self, cycles=1):
         """Advance, feeding the builder with what the arbiter presented."""
@@ -467,29 +478,43 @@ async def duplicate_acks_one_frame_each(dut):
 
 @watchdog(4000)
 async def order_cut_by_fault_retransmits(dut):
-    """An order frame a link fault cuts makes its session's head due at once; other cut orders do not."""
+    """A committed order frame cut on the wire asks at once for its own message, not the session's head.
+    An order cut before its commit point asks for nothing."""
     bench = ArbBench(dut)
     await bench.reset()
     bench.messages[6] = (0x700, 256)
+    bench.cut_messages[6] = (0x900, 128)
 
-    # Errored without a fault (abort, late miss, no commit): nothing is asked.
-    bench.ends.append((bench.cycle + 1, KIND_ORDER, 6, False, True))
+    # Errored before its commit point (abort, late miss, no commit, a fault): nothing is asked.
+    bench.ends.append((bench.cycle + 1, KIND_ORDER, 6, False, True, False))
     await bench.run(40)
     assert bench.lookups == [] and bench.grants == []
 
-    # Cut by a fault: the pool is asked for the head, which is held until its copy is complete.
-    bench.link_fault = True
-    bench.ends.append((bench.cycle + 1, KIND_ORDER, 6, False, True))
-    await bench.run(4)
-    bench.link_fault = False
+    # Cut after its commit point: the pool is asked for the cut message.
+    bench.ends.append((bench.cycle + 1, KIND_ORDER, 6, False, True, True))
     await bench.run(60)
-    assert bench.lookups and bench.lookups[0] == (6, 0), bench.lookups
-    assert [(g["kind"], g["session"], g["seq"]) for g in bench.grants] == [(KIND_RETRANS, 6, 0x700)], bench.grants
+    assert bench.lookups[:1] == [(6, 0)] and bench.cut_lookups[:1] == [1], (bench.lookups, bench.cut_lookups)
+    assert [(g["kind"], g["session"], g["seq"]) for g in bench.grants] == [(KIND_RETRANS, 6, 0x900)], bench.grants
     assert bench.grants[0]["cycle"] < 60, "retransmission waited"
 
+    # A cut retransmission that ends errored asks for the cut message again.
+    await bench.run(20)
+    bench.cut_next_retrans = True
+    bench.ends.append((bench.cycle + 1, KIND_ORDER, 6, False, True, True))
+    await bench.run(80)
+    assert bench.cut_lookups[1:] == [1, 1], bench.cut_lookups
+    assert [g["seq"] for g in bench.grants] == [0x900, 0x900, 0x900], bench.grants
+
     # A flushed order (dropped before its start) asks for nothing.
-    bench.link_fault = True
-    bench.ends.append((bench.cycle + 1, KIND_ORDER, 6, True, False))
+    asked = len(bench.lookups)
+    bench.ends.append((bench.cycle + 1, KIND_ORDER, 6, True, False, True))
     await bench.run(40)
-    bench.link_fault = False
-    assert len(bench.lookups) == 1 and len(bench.grants) == 1
+    assert len(bench.lookups) == asked and len(bench.grants) == 3
+
+    # An RTO request and a cut in the same cycle: the cut message goes first, then the head.
+    bench.ends.append((bench.cycle + 1, KIND_ORDER, 6, False, True, True))
+    await bench.run(1)
+    bench.retrans_set.add(6)
+    await bench.run(80)
+    assert [g["seq"] for g in bench.grants][3:] == [0x900, 0x700], bench.grants
+    assert bench.cut_lookups[-2:] == [1, 0], bench.cut_lookups

@@ -779,6 +779,9 @@ async def test_link_fault(dut):
             assert frame["end"] == "error", "fault did not cut the frame"
             report = [r for r in env.reports if r["kind"] == ORDER][-1]
             assert report["errored"] and not report["flushed"]
+            assert report["committed"] == committed, report
+            if committed:
+                assert report["first_cell"] == order.cells[0], (report, order.cells)
             if committed:
                 check_pool_words(env, order, env.pool_writes[writes:])
             presented = [b for c, b in env.presented if c > frame["end_cycle"]]

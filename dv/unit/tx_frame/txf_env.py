@@ -54,7 +54,7 @@ FRAME_CMD = Packed(("generation", 4), ("kind", 2), ("session", 5), ("template_id
                    ("payload_sum", 16), ("cells", 36), ("probe", 1), ("bounded", 1))
 ORDER_EVENT = Packed(("valid", 1), ("bank", 1))
 FRAME_END = Packed(("valid", 1), ("kind", 2), ("session", 5), ("errored", 1), ("flushed", 1),
-                   ("ack", 32), ("right_edge", 32))
+                   ("committed", 1), ("first_cell", 9), ("ack", 32), ("right_edge", 32))
 TEMPLATE_INFO = Packed(("valid", 1), ("length", 10), ("late_en", 4), ("lane4", 4),
                        ("payload_sum", 16))
 PREBLOCK = Packed(("sof", 1), ("start_lane4", 1), ("eof", 1), ("last_lane", 3),

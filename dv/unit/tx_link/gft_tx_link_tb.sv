@@ -23,6 +23,7 @@ module gft_tx_link_tb
     output logic                   frame_end,
     output logic                   event_frame,
     output logic                   event_error_block,
+    output logic                   event_oversize,
     output logic [GFT_BLOCK_W-1:0] block
 );
 
@@ -79,5 +80,6 @@ module gft_tx_link_tb
 
   assign event_frame       = events.mac_tx_frame;
   assign event_error_block = events.mac_tx_error_block;
+  assign event_oversize    = events.mac_tx_oversize;
 
 endmodule

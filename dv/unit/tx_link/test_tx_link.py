@@ -68,6 +68,7 @@ class TxLink:
         self.frame_end_count = 0
         self.event_frames = 0
         self.event_errors = 0
+        self.event_oversize = 0
         self.errors = []
         self.pops = 0
         self.rst_n = 1
@@ -210,6 +211,7 @@ class TxLink:
             self.take_block(int(dut.block.value))
         self.event_frames += int(dut.event_frame.value)
         self.event_errors += int(dut.event_error_block.value)
+        self.event_oversize += int(dut.event_oversize.value)
         if request is None:
             request = self.pattern[self.cycle % len(self.pattern)]
         start_ok = int(dut.start_ok.value)
@@ -392,6 +394,27 @@ async def test_error_every_position(dut):
                     env.add_frame(pm.random_frame_bytes(env.rng, 60), 1 - lane4)
         await env.run_until_empty(60000)
         env.check()
+        errors = sum(1 for kind, _ in env.wire if kind == "E")
+        assert env.event_errors == errors, f"mac_tx_error_block {env.event_errors}, error blocks {errors}"
+
+
+@cocotb.test()
+async def test_frame_length_guard(dut):
+    """A frame whose pre-block 191 is not its last goes out with an error block there and is counted; the
+    longest frame, 1518 bytes before the FCS after a lane 4 start, and 1522 after lane 0, pass whole."""
+    last_block = 191
+    for pattern in ([1], ten_g(3)):
+        env = await setup(dut, 33, pattern, start_clock=pattern == [1])
+        for lane4, longest in ((1, 1518), (0, 1522)):
+            env.add_frame(pm.random_frame_bytes(env.rng, longest), lane4)
+            for length in (longest + 8, 1600, 2100):
+                blocks = make_preblocks(env.rng, pm.random_frame_bytes(env.rng, length), lane4)
+                env.queue.extend(blocks)
+                env.expected.append(("E", last_block))
+            env.add_frame(pm.random_frame_bytes(env.rng, 60), lane4)
+        await env.run_until_empty(60000)
+        env.check()
+        assert env.event_oversize == 6, f"mac_tx_oversize counted {env.event_oversize}, 6 frames cut"
         errors = sum(1 for kind, _ in env.wire if kind == "E")
         assert env.event_errors == errors, f"mac_tx_error_block {env.event_errors}, error blocks {errors}"
 

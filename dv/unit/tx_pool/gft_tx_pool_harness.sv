@@ -38,6 +38,7 @@ module gft_tx_pool_harness
     input  logic [           GFT_SESSION_W-1:0] lookup_session,
     input  logic                                lookup_lock,
     input  logic                                lookup_reissue,
+    input  logic                                lookup_cut,
     output logic                                answer_valid,
     output logic                                answer_present,
     output logic                                answer_hold,
@@ -64,7 +65,9 @@ module gft_tx_pool_harness
     input logic [              1:0] end_kind,
     input logic [GFT_SESSION_W-1:0] end_session,
     input logic                     end_flushed,
-    input logic                     end_errored
+    input logic                     end_errored,
+    input logic                     end_committed,
+    input logic [   GFT_CELL_W-1:0] end_first_cell
 );
 
   gft_session_op_t        op;
@@ -100,6 +103,7 @@ module gft_tx_pool_harness
     lookup.session = lookup_session;
     lookup.lock = lookup_lock;
     lookup.reissue = lookup_reissue;
+    lookup.cut = lookup_cut;
     write = '0;
     write.valid = write_valid;
     write.generation = write_generation;
@@ -117,6 +121,8 @@ module gft_tx_pool_harness
     frame_end.session = end_session;
     frame_end.flushed = end_flushed;
     frame_end.errored = end_errored;
+    frame_end.committed = end_committed;
+    frame_end.first_cell = end_first_cell;
   end
 
   // Strobes reach only the selected pool

@@ -98,9 +98,9 @@ class PoolBench:
         self.idle_inputs()
         for name in ("op_cmd", "op_session", "reserve_session", "reserve_count", "commit_session",
                      "commit_seq", "commit_length", "commit_payload_sum", "commit_lane4", "commit_cells",
-                     "lookup_session", "lookup_lock", "lookup_reissue", "write_generation", "write_cell", "write_word",
-                     "write_last", "write_data", "read_cell", "read_word", "end_kind", "end_session",
-                     "end_flushed", "end_errored"):
+                     "lookup_session", "lookup_lock", "lookup_reissue", "lookup_cut", "write_generation",
+                     "write_cell", "write_word", "write_last", "write_data", "read_cell", "read_word", "end_kind",
+                     "end_session", "end_flushed", "end_errored", "end_committed", "end_first_cell"):
             getattr(dut, name).value = 0
         self.drive_una()
         dut.rst_n.value = 0
@@ -255,12 +255,13 @@ class PoolBench:
         self.snd_una[session] = (una + step) & MASK32
         self.drive_una()
 
-    def start_lookup(self, session, reissue=False):
+    def start_lookup(self, session, reissue=False, cut=False):
         dut = self.dut
         dut.lookup_valid.value = 1
         dut.lookup_session.value = session
         dut.lookup_lock.value = 1
         dut.lookup_reissue.value = int(reissue)
+        dut.lookup_cut.value = int(cut)
         self.lookup = {"session": session, "reissue": reissue, "asked": self.cycle,
                        "listed": list(self.lists[session])}
 
@@ -515,6 +516,87 @@ async def reissue_of_live_head(dut):
         if bench.lookup is None:
             break
     assert again is head
+
+
+@watchdog(4000)
+async def cut_message_lookup(dut):
+    """A committed order cut on the wire is looked up by its own cells, not the session head, until a
+    retransmission of it ends good or it is reclaimed. An uncommitted cut order leaves nothing."""
+    bench = PoolBench(dut, 512, seed=13)
+    await bench.reset()
+    session = 3
+    for length in (200, 100, 300):
+        assert bench.start_order(session, length)
+        await bench.cycle_end()
+        while bench.writer:
+            bench.step_writer()
+            await bench.cycle_end()
+        bench.reservation["decide_at"] = 0
+        bench.reservation["abort"] = False
+        bench.decide()
+        await bench.cycle_end()
+    for _ in range(4):
+        await bench.cycle_end()
+    first, second, third = bench.lists[session]
+
+    async def frame_end(kind, errored=False, committed=False, message=None):
+        dut.end_valid.value = 1
+        dut.end_kind.value = kind
+        dut.end_session.value = session
+        dut.end_flushed.value = 0
+        dut.end_errored.value = int(errored)
+        dut.end_committed.value = int(committed)
+        dut.end_first_cell.value = message.cells[0] if message else 0
+        await bench.cycle_end()
+
+    async def cut_lookup():
+        bench.start_lookup(session, cut=True)
+        for _ in range(20):
+            await bench.cycle_end()
+            if read(dut.answer_valid):
+                bench.lookup = None
+                return read(dut.answer_present), read(dut.answer_hold), read(dut.answer_seq)
+        raise AssertionError("no answer to the cut lookup")
+
+    # An order cut before its commit point marks nothing.
+    await frame_end(KIND_ORDER, errored=True, committed=False, message=second)
+    assert (await cut_lookup())[:2] == (0, 0)
+
+    # The second message cut after its commit point is answered in place of the head.
+    await frame_end(KIND_ORDER, errored=True, committed=True, message=second)
+    present, hold, seq = await cut_lookup()
+    assert (present, hold, seq) == (1, 0, second.seq), (present, hold, hex(seq), hex(second.seq))
+
+    # Its retransmission is cut again: it stays the cut message.
+    await frame_end(KIND_RETRANS, errored=True)
+    assert await cut_lookup() == (1, 0, second.seq)
+
+    # A head lookup still finds the first message.
+    await frame_end(KIND_RETRANS, errored=True)
+    bench.start_lookup(session)
+    head = None
+    for _ in range(20):
+        await bench.cycle_end()
+        head = bench.check_answer()
+        if bench.lookup is None:
+            break
+    assert head is first
+    await frame_end(KIND_RETRANS)
+    first.locked = False
+
+    # A cut retransmission that ends good clears it.
+    assert (await cut_lookup())[:2] == (1, 0)
+    await frame_end(KIND_RETRANS)
+    assert (await cut_lookup())[:2] == (0, 0)
+
+    # A cut message that the peer acknowledges is reclaimed and forgotten.
+    await frame_end(KIND_ORDER, errored=True, committed=True, message=third)
+    bench.ack(session, everything=True)
+    for _ in range(60):
+        await bench.cycle_end()
+    assert bench.held(session) == 0
+    assert (await cut_lookup())[:2] == (0, 0)
+    assert read(dut.free_count) == 512
 
 
 @watchdog(12000)

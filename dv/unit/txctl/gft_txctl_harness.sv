@@ -253,7 +253,6 @@ module gft_txctl_harness
       .arb_pool_req         (arb_pool_req),
       .pool_arb_message     (pool_arb_message),
       .slow_arb_host_pending(1'b0),
-      .pcsrx_arb_link       (link),
       .arb_frame_cmd_valid  (cmd_valid),
       .arb_frame_cmd        (command),
       .frame_arb_ready      (frame_ready),
