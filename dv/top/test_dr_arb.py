@@ -6,7 +6,6 @@ from env import regmap as rm
 from env.model import Template
 from env.tb import standard_setup, wait_done, wait_reply
 from scenarios.control import read_latency, settings
-from scenarios.env_patches import requeue_non_tcp
 from scenarios.strategy import frame_blocks, long_frame, order_stream
 from scenarios.wire import RxWatch, WireLog
 
@@ -78,7 +77,6 @@ async def test_arb_bounded_never_yields(dut):
 async def test_ack_ahead_of_waiting_order(dut):
     tb = await standard_setup(dut, "ack_ahead_of_waiting_order", sessions=(0, 1), seed=19, rx_offset=0,
                               templates={0: long_template(), 1: short_template()}, watchdog=40_000)
-    requeue_non_tcp(tb)
     wire = WireLog(tb)
     rx = RxWatch(tb)
     await settings(tb, ack_bound=8)

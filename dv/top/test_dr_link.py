@@ -7,7 +7,6 @@ from env import regmap as rm
 from env.model import Template
 from env.peer import mac_text
 from env.tb import standard_setup, wait_done, wait_start
-from scenarios.env_patches import requeue_non_tcp
 from scenarios.wire import WireLog
 
 FAULTS = rm.LOCAL_FAULT | rm.REMOTE_FAULT
@@ -71,7 +70,6 @@ async def host_frame_sweep(dut, speed_25g, offsets):
     name = f"host_frame_yield_{'25g' if speed_25g else '10g'}"
     tb = await standard_setup(dut, name, speed_25g=speed_25g, seed=9, rx_offset=0,
                               templates={0: Template(bytes(range(64)), [(8, 4)], 40, 0x0F0F)}, watchdog=60_000)
-    requeue_non_tcp(tb)
     wire = WireLog(tb)
     sent_before = await tb.counter("host_tx_frame")
     order_first = host_first = 0

@@ -6,7 +6,6 @@ from env import regmap as rm
 from env.model import Template
 from env.tb import standard_setup, wait_done, wait_reply
 from scenarios.control import command, command_done, command_soon, model_removed, pool_free, state, wait_state
-from scenarios.env_patches import requeue_non_tcp
 from scenarios.strategy import long_frame
 from scenarios.wire import RxWatch, WireLog
 
@@ -29,7 +28,6 @@ def incarnation(number):
 async def setup(dut, name, seed):
     tb = await standard_setup(dut, name, sessions=(1,), seed=seed, rx_offset=0, tick_period=TICK_PERIOD,
                               templates=templates(), session_config=lambda s: {"rto": RTO_US}, watchdog=80_000)
-    requeue_non_tcp(tb)
     tb.pool_offset = 0
     return tb, WireLog(tb), RxWatch(tb)
 

@@ -452,18 +452,19 @@ class Testbench:
         if packet is None:
             self.error(f"order tag {order.tag}: frame is not TCP")
             return
-        # A good frame that is not TCP is a host frame that went first.
+        # A good frame that is not TCP is a host frame that started while the order waited, and a TCP
+        # frame of another sequence number is a retransmission or ACK that went first. Either way the
+        # order goes back to the queue, unless it has already ended without its commit: the wire was
+        # busy until now, so it ended before its own start block and never reaches the wire.
         tcp = packet[TCP] if TCP in packet else None
         payload = bytes(tcp.payload)[:order.template.length] if tcp is not None else b""
         if tcp is None or tcp.seq != order.seq or len(payload) != order.template.length:
-            # Not this order: a retransmission or another frame went first.
             order.frame_start = None
             order.start_take = None
             order.frame = None
             if order.outcome in (None, rm.COMMITTED):
                 self.tx_pending.appendleft(order)
             else:
-                # Ended before its own start block, so it never reaches the wire.
                 order.dropped = True
             return
         if order.outcome not in (None, rm.COMMITTED):

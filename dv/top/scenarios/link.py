@@ -150,6 +150,23 @@ async def column_status_cycle(tb, index, limit=20000):
     return tb.rx_block_log[index + 1][0] + 3
 
 
+async def remote_fault(tb, label, sets=300):
+    """The peer sends remote fault ordered sets. Needs tb.rx_block_log.
+
+    Returns the last cycle a read saw the fault and the cycle in which it fell in STATUS, from the 128th
+    column without a set, which is in the 64th block after the last set.
+    """
+    await tb.until(lambda: not tb.rx_columns, 5000, f"{label}: empty receive queue")
+    last_set = len(tb.rx_block_log) + sets - 1
+    send_fault_sets(tb, "remote", sets)
+    await tb.poll(rm.STATUS, rm.REMOTE_FAULT, rm.REMOTE_FAULT, limit=2000)
+    tb.model.link_fault = True
+    last_fault, _ = await status_edge(tb, rm.REMOTE_FAULT | rm.LOCAL_FAULT, 0, limit=20000)
+    tb.model.link_fault = False
+    fell = await column_status_cycle(tb, last_set + 64)
+    return last_fault, fell
+
+
 def max_frame_cycles(tb):
     """Cycles of one longest frame (1,522 bytes with preamble and minimum gap) at the line rate."""
     blocks = -(-(1522 + 8 + 12) // 8)
