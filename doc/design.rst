@@ -116,6 +116,22 @@ the FCS and terminate, the PCS encodes and scrambles, and the output register
 is loaded. Every piece of transmit state advances on that load, and the load of
 a frame's start block is its point of no return.
 
+A host frame is ready to start two cycles after the frame builder takes it at
+the earliest, once its first word is in the fetch register. Its start lane is
+therefore left open until the block builder takes that word, and follows the
+gap state of the MAC until then, so it starts in lane 0 whenever the gap
+allows lane 0 by the time it is ready. With the lane fixed at the grant, a host
+frame behind an error block at 25G started in lane 4 of the third block after
+it, where lane 0 was already allowed. Orders, retransmissions and pure ACKs
+fix their lane at the grant as before.
+
+The MAC counts the blocks of the frame on the wire. Pre-block 191, the 192nd
+counting the start, must be the frame's last. If it is not, the MAC loads an
+error block instead, ends the frame and counts ``mac_tx_oversize``. The frame
+builder never builds such a frame, but the guard makes the frame-termination
+proof hold for any pre-blocks, so the bound on the wire no longer rests on
+the builder.
+
 The MAC keeps the block order that a Clause 49 receiver needs, and that
 receiver looks one block ahead. For the gap rule an error block counts as a
 terminate in lane 7, so at least one idle block separates it from the next
@@ -329,17 +345,31 @@ the recovery point. There is no congestion window. When nothing is outstanding
 and the usable window is below the longest valid template, the timer runs with
 backoff and sends window probes.
 
-An order frame that a link fault ends in an error block sets the arbiter's
-retransmission request for its session at once, rather than waiting for the
-RTO. The arbiter sees the fault on its own link port and the frame end report
-(kind order, errored, not flushed). The pool answers the lookup with hold
-until the muted run has written the last cell, and the frame builder keeps the
-granted retransmission until the link is back, so no new state is needed for
-either wait. The frame end report does not say whether the order was
-committed, so an uncommitted order cut by a fault also retransmits its
-session's head when data is outstanding. A committed order still waiting for
-its start block when a fault appears is not aborted and starts once the fault
-clears.
+The frame end report of an order says whether the order had reached its
+commit point and names the first cell of its message. When a committed order
+ends in an error block, the pool keeps that cell as the session's cut message
+and the arbiter sets a second retransmission request for the session, beside
+the one the timers set for the head. A lookup for the cut request reads the
+cut message's record instead of the head's, and it is answered like a head
+lookup: hold while its muted run is still writing the last cell, present once
+it is written, and nothing once an ACK covers it. The frame builder keeps the
+granted retransmission until the link is back. So the cut message goes out as
+soon as the link is back, even behind unacknowledged messages, and an order
+cut before its commit point asks for nothing.
+
+The first design set the head request on every cut order frame, because the
+report did not carry the commit state. A committed order behind two
+unacknowledged messages then waited for recovery or its RTO, and every cut of
+an uncommitted order sent the session's head again, a retransmission the
+peer did not need.
+
+The pool keeps one cut message per session, the oldest. It forgets it when a
+retransmission of it ends with its terminate block, when the reclaimer frees
+it, and when the session is removed. The retransmission lock then covers the
+cut message instead of the head, which keeps the reclaimer off the whole
+session while it is on the wire, as before. A committed order still waiting
+for its start block when a fault appears is not aborted and starts once the
+fault clears, ahead of the cut message's retransmission.
 
 Every unit reads the same fault bits from the receive PCS, in the cycle in
 which they change in ``STATUS``, and none registers them first. The arm logic

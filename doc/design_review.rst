@@ -12,7 +12,10 @@ were not found by a separate review of those changes. Rows DR-30 to DR-33
 come from a review of the rules of the specification that changed last (late
 fields and the compensation field, transmit block sequences, the receive
 window and link faults) by a reviewer who had no part in writing them.
-Top-level tests are in ``dv/top``, unit tests in ``dv/unit``.
+Rows DR-34 to DR-36 are faults that tests and the frame proof found after the
+release, fixed in the start-lane choice, the recovery after a cut order and
+the transmit MAC. Top-level tests are in ``dv/top``, unit tests in
+``dv/unit``.
 
 .. list-table::
    :header-rows: 1
@@ -291,3 +294,38 @@ Top-level tests are in ``dv/top``, unit tests in ``dv/unit``.
        in its block, as the usual place, where each field keeps the deadline
        of its own block.
      - ``test_range_late_anywhere_25g``, ``test_range_late_anywhere_10g``
+   * - DR-34
+     - At 25G a host frame waits behind an order frame that ends in an error
+       block in block n. Lane 4 of block n+2 is the earliest start, so the
+       host frame's lane was fixed at lane 4 when it was granted. Its first
+       word reaches the block builder two cycles later, so it started in
+       lane 4 of block n+3, where lane 0 was allowed, 4 bytes late.
+     - low
+     - A host frame's lane follows the gap state until the block builder
+       takes its first word, and the start pre-block is rewritten to match.
+     - ``test_link_after_abort_host_25g``
+   * - DR-35
+     - A session has two messages sent and unacknowledged, and a committed
+       order is cut by a link fault. The frame end report did not carry the
+       commit state, so the arbiter asked for the session's head. The peer
+       got the first message a second time, and the cut one waited for
+       recovery or its RTO of up to 2 s. An order cut before its commit
+       point sent the head again too.
+     - medium
+     - The frame end report carries the commit state and the message's
+       first cell. The pool keeps it as the session's cut message, and the
+       arbiter asks for it with a request of its own. A cut before the
+       commit point asks for nothing.
+     - ``test_fault_cut_recovery``, ``order_cut_by_fault_retransmits``
+       (``dv/unit/tx_arb``), ``cut_message_lookup`` (``dv/unit/tx_pool``)
+   * - DR-36
+     - A frame builder fault that never presents an eof pre-block holds a
+       frame open on the wire for ever. The frame-termination proof assumed
+       that the builder ends every frame within 192 pre-blocks, and the
+       builder was outside the proof.
+     - low
+     - The transmit MAC loads an error block at pre-block 191 unless it is
+       the frame's last, and counts it. The proof now runs with any
+       pre-blocks.
+     - ``frame_termination_prove``, ``test_frame_length_guard``
+       (``dv/unit/tx_link``)

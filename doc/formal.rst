@@ -20,7 +20,7 @@ The script runs each task of each ``.sby`` file in parallel, prints one line
 per task and ``N passed, N failed`` last, and exits non-zero unless every
 task reports PASS. A time-out, an error or an undecided proof counts as a
 failure. The frame tasks are limited to five minutes and the pool tasks to
-fifteen, which leaves room for a loaded machine.
+thirty, which leaves room for a loaded machine.
 
 Frame termination
 -----------------
@@ -34,24 +34,21 @@ open on the wire and how many blocks it has had since its start block.
 
 The frame builder is replaced by free inputs. Any pre-block may be presented,
 valid or not, with any flags and data, in any cycle, including error and mute
-pre-blocks and a missing pre-block in the middle of a frame. The start bypass
-(``frame_mactx_start`` and its lane) is free as well. The pre-block contract
-in the interface specification does not bound the length of a frame, so the
-harness adds three assumptions:
+pre-blocks, a missing pre-block in the middle of a frame and frames of any
+length. The start bypass (``frame_mactx_start`` and its lane) is free as
+well. The one assumption is the bypass contract of the frame builder, which
+its checker asserts: the bypass asks for a start only in a cycle that presents
+no pre-block.
 
-* a start pre-block (``sof``) never has ``eof`` set, because a start block
-  carries only the preamble;
-* a frame that the builder opens ends with an ``eof`` or ``error`` pre-block
-  no later than pre-block ``MAX_BLOCKS``, counting the start, and a start
-  taken from the bypass opens a frame in the same way;
-* the bypass asks for a start only between the builder's frames and in a
-  cycle that presents no pre-block.
-
-The proof runs with ``MAX_BLOCKS`` = 192, the pre-blocks of the longest frame
-the specification allows. For example, a tagged frame of 1522 bytes with FCS
-that starts in lane 4 has its preamble and SFD in wire bytes 5 to 11 of the
-start block and the next block, and its last byte before the FCS in wire byte
-1529, which is in pre-block 192 (block 191 after the start).
+The length of a frame is bounded by the MAC itself. It counts the blocks of
+the frame on the wire, and pre-block ``MAX_BLOCKS`` - 1, counting the start as
+pre-block 0, must be the frame's last or it goes out as an error block. The
+harness passes its ``MAX_BLOCKS`` to the MAC, and the proof runs with 192,
+the MAC's default and the pre-blocks of the longest frame the specification
+allows. For example, a tagged frame of 1522 bytes with FCS that starts in
+lane 4 has its preamble and SFD in wire bytes 5 to 11 of the start block and
+the next block, and its last byte before the FCS in wire byte 1529, which is
+in pre-block 191.
 
 The gearbox request and both link fault bits are free in every cycle, so the
 proof covers 25G, 10G and any other request pattern.
@@ -64,7 +61,8 @@ proof covers 25G, 10G and any other request pattern.
      - Statement
    * - ``a_frame_bound``
      - A terminate or error block is taken no later than block ``MAX_BLOCKS``
-       after a start block.
+       after a start block. The FCS of a frame whose last byte is in
+       pre-block ``MAX_BLOCKS`` - 1 can spill into block ``MAX_BLOCKS``.
    * - ``a_block_sequence``
      - Between frames only idle or ordered-set control blocks (type 0x1E or
        0x4B) and start blocks (0x78, 0x33) are taken. Inside a frame only data
@@ -82,7 +80,7 @@ proof covers 25G, 10G and any other request pattern.
      - Helper invariants that make the proof inductive: the scrambler state
        equals the last 58 payload bits on the output, the harness history
        matches the taken blocks, the harness frame state follows the PCS, the
-       PCS frame state, MAC state and block counts agree, and the type of the
+       PCS frame state, MAC state and the MAC's block count agree, and the type of the
        block in the PCS register matches the wire. While that block is an
        error block the MAC is between frames with no gap counted and no start
        allowed, and while it is a terminate block the MAC is between frames.
@@ -91,13 +89,12 @@ The ``prove`` task proves all of them by k-induction at depth 4, so the result
 is unbounded in time. The ``cover`` task runs with ``MAX_BLOCKS`` = 8, so that
 the longest allowed frame (a terminate in the eighth block after the start) is
 reached within a few cycles, and shows that it, an error block inside a
-frame and a start block two blocks after an error block are all reachable.
+frame, a frame cut by the length guard and a start block two blocks after an
+error block are all reachable.
 
-What it leaves out: the frame builder itself, the CRC and FCS values, the data
-bytes, the inter-frame gap rule and the content of ordered sets. The MAC and
-PCS have no frame length limit of their own, so the bound on the wire follows
-the builder's, and the proof does not show that ``gft_tx_frame`` ends its
-frames within 192 pre-blocks.
+Because the builder is free, the bound holds on the wire whatever the frame
+builder does. What it leaves out: the CRC and FCS values, the data bytes, the
+inter-frame gap rule and the content of ordered sets.
 
 Pool ownership
 --------------
@@ -176,7 +173,24 @@ so its macro is cut out and its read data is free.
        agree with the reference, every message record and link in the tables
        holds the reference cells and next message, the places in a list run
        from 0 at the head to the tail, and the table read and decision in
-       flight belong to the head of their session.
+       flight belong to the head of their session. A lookup of a session's
+       cut message reads another cell and changes no list, so only its
+       session is checked.
+   * - ``a_partition``
+     - After the sweep every cell is in exactly one place: the free list and
+       prefetch queue, the return queue, the open reservation, or the cells
+       that a listed message's record names. A cell is named by a record
+       exactly when the reference calls it listed.
+   * - ``a_list_lengths``
+     - The cell counts of a session's messages add up to the session's listed
+       cells, and a list has no more messages than cells.
+   * - ``a_list_tails``
+     - The pool's last cell of each list's tail message is the last cell its
+       record names, and no two messages of a session hold the same place, so
+       nothing follows the tail.
+   * - ``a_message_chains``
+     - Each message's cell count matches its length, and every cell of its
+       chain belongs to its session.
 
 The proof has five tasks. The ``free_side`` task cuts the session lists off
 at the reclaimer's outputs and lets the reclaimer return any cells that
@@ -198,10 +212,28 @@ a message of four cells and the prefetch queue's refill from the free list.
 
 The ``whole`` task runs the same harness at 8 cells as a bounded check of 15
 cycles from reset. The sweep takes the first nine cycles, so 15 cycles reach
-the first reclaim (cycle 14) but not its cells' return to the free list. The
-k-induction of ``whole_small`` at 8 cells (depth 1, bitwuzla) was run once
-outside ``make formal`` and did not finish within 60 minutes on the shared
-machine, so at 8 cells the lists stay bounded.
+the first reclaim (cycle 14) but not its cells' return to the free list.
+
+The whole-pool invariants ``a_partition``, ``a_list_lengths``,
+``a_list_tails`` and ``a_message_chains`` were added to keep an 8-cell
+induction at depth 1. They hold in every task, so ``whole_small`` proves them
+at 4 cells and ``whole`` checks them for 15 cycles at 8. With them, the
+k-induction of ``whole_small`` at 8 cells was tried twice outside ``make
+formal``, on the loaded machine of the results below:
+
+* at depth 1 with bitwuzla and with yices, the base case passed in under a
+  minute and neither solver had decided the induction step after 22 minutes.
+  PDR (abc ``pdr``) on the same model reached frame 17 in 20 minutes without
+  converging;
+* with the harness's counters cut to the width they need, both solvers were
+  still on the induction step when the 30-minute limit of the pool tasks
+  stopped them.
+
+Neither run returned a counterexample to the step. While the invariants were
+written, each failing step at 8 cells came back within a minute, and at 4
+cells the solvers decide the step in about 10 s. So what blocks the 8-cell
+proof appears to be the size of the step problem rather than a missing
+invariant, and at 8 cells the lists stay bounded.
 
 The ``cover`` task (8 cells) and the ``cover_small`` task (4 cells) show that
 a reclaim, the release of a four-cell reservation and a new reservation of a
@@ -226,46 +258,44 @@ Results
      - smtbmc, yices
      - proved (k-induction)
      - 4
-     - 90 s
+     - 14 s
    * - ``frame_termination_cover``
      - smtbmc, yices
-     - all three covers reached
+     - all four covers reached
      - 16
-     - 141 s
+     - 22 s
    * - ``tx_pool_free_side``
      - smtbmc, bitwuzla
      - proved (k-induction)
      - 2
-     - 576 s
+     - 72 s
    * - ``tx_pool_whole``
      - smtbmc, bitwuzla
-     - time-out at 600 s (bounded)
+     - passed (bounded)
      - 15 cycles
-     - 605 s
+     - 502 s
    * - ``tx_pool_whole_small``
      - smtbmc, bitwuzla
      - proved (k-induction)
      - 1
-     - 153 s
+     - 68 s
    * - ``tx_pool_cover``
      - smtbmc, yices
      - all three covers reached (cycles 11, 14 and 16)
      - 17
-     - 226 s
+     - 149 s
    * - ``tx_pool_cover_small``
      - smtbmc, yices
      - all three covers reached (cycles 7, 10 and 12)
      - 14
-     - 65 s
+     - 39 s
 
-The times are wall-clock times of one run of ``make formal`` with
-``FORMAL_JOBS=2`` on an 8-core machine that other jobs kept at a load of
-about 20, so they are two to three times those of a quiet machine (an
-earlier run with ``FORMAL_JOBS=5`` took 6 s for the frame proof, 62 s for
-``tx_pool_free_side`` and 240 s for ``tx_pool_whole``). In that run
-``tx_pool_whole`` reached its last cycle but hit the ten minutes that the
-pool tasks had then, so the limit is now fifteen minutes. Run alone with the
-new limit, on the same loaded machine, it passed in 710 s.
+The times are wall-clock times of one run of ``formal/run_formal.sh`` with
+``FORMAL_JOBS=3`` on an 8-core machine that other jobs kept at a load of
+about 18. An earlier run with ``FORMAL_JOBS=2`` at a load of about 20 took
+90 s for the frame proof, 576 s for ``tx_pool_free_side`` and hit the ten
+minutes that the pool tasks had then in ``tx_pool_whole``, so the pool tasks
+are now limited to thirty minutes.
 
 Three faulty copies were also run. A copy of the pool whose write check
 ignores the tag fails the ``free_side`` induction on ``a_write_owner``. A copy
@@ -289,8 +319,9 @@ it is checked in every simulation, the top-level tests included.
      - Checker
      - Assertion
    * - ``a_frame_bound``
-     - ``gft_pcs_tx_checker``
-     - ``a_frame_bound``
+     - ``gft_pcs_tx_checker``, ``gft_mac_tx_checker``
+     - ``a_frame_bound``, and ``a_frame_blocks`` and ``a_oversize_cut`` on
+       the MAC's count and guard
    * - ``a_block_sequence``
      - ``gft_pcs_tx_checker``
      - ``a_frame_content``, ``a_between_frames``
@@ -308,10 +339,15 @@ it is checked in every simulation, the top-level tests included.
    * - ``a_reserve_free``, ``a_reclaim_listed``, ``a_write_owner``
      - ``gft_tx_pool_checker``
      - the same names
+   * - ``a_partition``, ``a_list_lengths``, ``a_list_tails``,
+       ``a_message_chains``
+     - ``gft_tx_pool_checker``
+     - the same names, on the checker's own owner and list model at 512
+       cells, and the pool's list flags, tails and tail cells
 
 The checker follows the owners, sessions and tags of the cells and the order
 of the messages in each list from the pool's own transfers, as the harness
 does. The checker's free-structure check follows the free list through its
-pushes and pops, because at 512 cells the list sits in a RAM. The helper
-invariants of the proofs restate the pool's internal encoding and have no
-checker counterpart.
+pushes and pops, because at 512 cells the list sits in a RAM. The other
+helper invariants of the proofs restate the pool's internal encoding and have
+no checker counterpart.

@@ -213,8 +213,18 @@ of block m is allowed if ``8m + s - (8n + k + 1) >= 12``. An error block that
 ends a frame counts as a terminate character in lane 7, so at least one idle
 block follows it. With the error block in block n, the earliest start is in
 lane 4 of block n+2 or in lane 0 of block n+3. A non-order frame starts in the
-earliest lane this allows. An order frame starts in the lane its
-template chooses (see `Templates`_), at the earliest block that allows it.
+earliest lane this allows at the block in which it is ready to start. An
+order frame starts in the lane its template chooses (see `Templates`_), at the
+earliest block that allows it.
+
+The last byte before the FCS of every frame is in one of its first 192
+blocks, counting the start block. The longest frame the engine builds, a
+tagged frame of 1522 bytes with FCS after a lane 4 start, has it in the 192nd
+block, together with the FCS and the terminate character. If the 192nd block
+of a frame would not hold its last byte before the FCS, an error block is sent
+in its place, the frame ends there and ``mac_tx_oversize`` counts it. The
+frame builder never makes such a frame, so this only guards against a fault
+in it.
 
 Receive
 ~~~~~~~
@@ -742,7 +752,8 @@ ACK from the peer clears that count. The expiry after ``PROBE_LIMIT``
 consecutive unanswered probes freezes the session (0 disables it). Probe expiries never count towards ``EXPIRY_LIMIT``.
 
 A retransmission sends the first message that ``snd_una`` does not cover
-completely, and only once its pool copy is complete. It rebuilds the headers
+completely, or a cut message (`Link faults`_), and only once its pool copy is
+complete. It rebuilds the headers
 with the current ACK number, window and timestamps and keeps the stored
 sequence number and payload. If the peer moves the right edge of its window
 left, an order accepted against the older window can be sent past the new edge.
@@ -1004,7 +1015,7 @@ taken, and a snapshot or command sees the state of that cycle.
      - ``COUNT[32+j]``
      - RO
      - 0
-     - Event counters 32 to 39, as ``COUNT[i]``. Counters 35 to 39 are
+     - Event counters 32 to 39, as ``COUNT[i]``. Counters 36 to 39 are
        reserved and read as zero.
    * - 0x0080 + 4i
      - ``COUNT[i]``
@@ -1350,6 +1361,10 @@ Counters
    * - 34
      - ``pcs_rx_local_fault``
      - A received local fault was declared.
+   * - 35
+     - ``mac_tx_oversize``
+     - A frame was cut by an error block at its 192nd block, because it did
+       not end there (`Transmit`_).
 
 Link faults
 -----------
@@ -1363,15 +1378,26 @@ completed. It is due for retransmission as soon as that muted run ends, and
 goes out once the link is back. Other frames on the wire
 end in an error block and are requested again.
 
-More exactly, any order frame that a fault ends in an error block makes its
-session's first message that ``snd_una`` does not cover completely due for
-retransmission, with no backoff and no expiry counted. That message is the cut
-one unless earlier messages of the session are still unacknowledged. Then the
-first of those goes out, and the cut one is retransmitted by the usual rules
-of `Retransmission`_. The retransmission waits until its pool copy is complete
-and the fault has cleared, and is then scheduled as in `Transmit
-scheduling`_. An uncommitted order cut by a fault therefore also retransmits
-its session's first unacknowledged message, if there is one.
+More exactly, an order frame that ends in an error block after its commit
+point makes that message due for retransmission, with no backoff and no expiry
+counted, whether or not earlier messages of the session are still
+unacknowledged. The retransmission waits until its pool copy is complete and
+the fault has cleared, and is then scheduled as in `Transmit scheduling`_. It
+goes ahead of a retransmission of the session's first message that is due at
+the same time. An order cut before its commit point sent nothing that the
+peer can hold, so it makes nothing due.
+
+For example, take a session with messages A and B sent and not yet
+acknowledged, and order C committed and cut by a fault. Once the link is back C
+goes out, and A and B are not sent again unless their RTO expires or the peer
+asks for them with duplicate ACKs. If the next order D is cut before its
+commit point, nothing is sent again for it.
+
+A session keeps one cut message at a time. If a second committed order of the
+session is cut while the first still waits for its retransmission, the second
+is sent again only by the usual rules of `Retransmission`_. A cut message
+stops waiting when a retransmission of it ends with its terminate block, or
+when an ACK covers it.
 
 The transmitter follows ``STATUS`` with no delay. Take a fault that rises in
 ``STATUS`` in cycle f. For the undecided order it acts as a strategy abort
@@ -1489,10 +1515,11 @@ resource.
        still goes out as its own pure ACK.
    * - Link fault while a committed order waits for its start block.
      - The order is not aborted. It starts after the fault clears.
-   * - Link fault that ends an order frame.
-     - The session's first unacknowledged message is due for retransmission
-       at once and goes out once its pool copy is complete and the fault has
-       cleared.
+   * - Link fault that ends an order frame after its commit point.
+     - That message is due for retransmission at once and goes out once its
+       pool copy is complete and the fault has cleared.
+   * - Link fault that ends an order frame before its commit point.
+     - Nothing is due for retransmission.
    * - Remove waiting while a command for another session is written.
      - The command completes within its bound, and the remove still waits
        for its own session.

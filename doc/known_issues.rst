@@ -12,19 +12,7 @@ the same way for surviving faults, named by their id.
 Failing tests and surviving faults
 ----------------------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Item
-     - Reason
-   * - ``test_link_after_abort_host_25g``
-     - At 25G a host frame that waits behind an order frame starts in lane 4
-       of the third block after the frame's terminate or error block, where
-       lane 0 of that block is already allowed. The specification starts a
-       non-order frame in the earliest lane the gap rule allows, so each such
-       frame starts 4 bytes late. At 10G it starts in lane 4 of the second
-       block, the earliest. All 10 host frames reach the peer.
+No test is known to fail, and no planted fault survived the last mutation run.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -50,12 +38,10 @@ Targets and checks not met or not run
        (``whole_small`` task of ``make formal``). At 8 cells, the size of the
        free-side proof, they are checked only to 15 cycles from reset
        (``whole`` task), which reaches the first reclaim but not a reclaimed
-       cell being reserved again. The same k-induction at 8 cells did not
-       finish within 60 minutes, far past the time ``make formal`` allows.
-   * - Frame proof without the builder
-     - The frame-termination proof covers the MAC and PCS with free
-       pre-blocks. The frame builder has no maximum-frame parameter, so it is
-       outside the proof.
+       cell being reserved again. With four more whole-pool invariants the
+       k-induction at 8 cells and depth 1 still did not decide its step
+       within 30 minutes, the limit of a pool task, with either solver, and
+       PDR did not converge in 20 minutes (Formal proofs, Pool ownership).
 
 Features not built and weaknesses
 ---------------------------------
@@ -66,12 +52,11 @@ Features not built and weaknesses
 
    * - Item
      - Reason
-   * - Retransmission after a cut order
-     - An order frame cut by a link fault retransmits its session's first
-       unacknowledged message. When earlier messages are still unacknowledged,
-       the cut one waits for recovery or its RTO. The frame end report does
-       not say whether the order was committed, so an uncommitted order cut by
-       a fault also retransmits the session's head when data is outstanding.
+   * - Second cut order of a session
+     - The pool keeps one cut message per session. If a second committed
+       order of the session is cut by a fault before the first cut one has
+       gone out again, the second waits for recovery or its RTO, as any lost
+       message does.
    * - Owed duplicate ACKs
      - At most 15 duplicate ACKs are owed per session. Out-of-order segments
        beyond that, while 15 are owed, get no duplicate ACK of their own.

@@ -148,6 +148,11 @@ What the models leave out
   and RTO backoff, and the expiry limits are not modelled.
 * The pipeline model has no retransmissions and no link faults, and its peer
   window is fixed.
+* After a committed frame is cut, the protocol model retransmits the
+  session's first unacknowledged message, as the plan did. The design now
+  sends the cut message itself and sends nothing for an uncommitted cut
+  order. That choice is covered by the pool and arbiter unit tests and the
+  top-level test of the cut recovery, not by the model.
 
 Running the models
 ------------------

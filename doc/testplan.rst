@@ -213,7 +213,7 @@ Tests
        rule allows, in the earliest lane of its start block.
      - host frame after an error block and after a terminate, 10 per
        bench, 10G phases 0 and 3
-     -
+     - DR-34
    * - ``test_random_5000``, ``test_random_10g``
      - 5,000 accepted arms at 25G and 1,000 at 10G over 32 sessions and six
        templates, exactly 30 % of them given an abort at a random cycle, 3 % of
@@ -583,14 +583,28 @@ Tests
        rate (465 cycles at 25G, 755 at 10G) of the fault's fall in
        ``STATUS``, taken from the 128th column without a set. They cut an
        undecided order while an earlier message is unacknowledged: the order
-       ends ``LINK_FAULT`` and the earlier message must go again as quickly.
-       They cut an order of session 1 while a committed order of session 0
+       ends ``LINK_FAULT`` and nothing may be sent again within that time
+       and 2,000 cycles more. They cut an order of session 1 while a
+       committed order of session 0
        waits behind it: the waiting order must be the first frame after the
        fault, loaded within 16 cycles of the fall (the fault outlasts the cut
        frame's muted run), and reach the peer once.
        ``rto_expiry`` counts nothing.
      - committed and undecided cuts, waiting committed order
      - DR-06
+   * - ``test_fault_cut_recovery_25g``, ``test_fault_cut_recovery_10g``
+     - With a 2 s RTO and ``RETRANS_BOUND`` 256, two 96-byte messages reach
+       a peer that holds back its ACKs. Remote fault sets from the peer then
+       cut a committed 384-byte order, which must go out again within the
+       bound of ``test_fault_retransmit`` of the fall and not during the
+       fault, and then an undecided order, after which nothing may be sent
+       again for that bound and 2,000 cycles more. Every committed message
+       must reach the peer exactly once, ``retransmit_frame`` must count one
+       frame and ``rto_expiry`` none, and tshark must report nothing once the
+       peer has acknowledged everything.
+     - committed cut behind unacknowledged data, undecided cut with data
+       outstanding
+     - DR-35
    * - ``test_fault_meets_commit_25g``, ``test_fault_meets_commit_10g``,
        ``test_fault_meets_commit_10g_phase1``
      - Remote fault sets rise in ``STATUS`` in a cycle f that the test

@@ -1,11 +1,15 @@
 # Goldfield-TOE
 
+This repository holds two blocks for a trading NIC, each usable alone, in
+SystemVerilog for ASAP7 at 390.625 MHz in one clock domain: the order-entry
+TCP engine `gft_toe` and the market-data feed handler `gft_feed`. They share
+`rtl/common` and the receive PCS and MAC.
+
 Goldfield-TOE is a single-port order-entry TCP engine for 25GBASE-R and
 10GBASE-R. It keeps 32 established sessions, holds every committed message in a
 64 KiB retransmit pool, and transmits speculatively: the start block of an
 order frame goes out while the strategy is still deciding, and an aborted frame
-ends in a 64b/66b error block that no receiver accepts. It is written in
-SystemVerilog for ASAP7 at 390.625 MHz, in one clock domain.
+ends in a 64b/66b error block that no receiver accepts.
 
 ```
  strategy -arm/late/commit/abort-> tcp_tx -> tx_arb -> tx_frame -> mac_tx -> pcs_tx -> gearbox TX
@@ -24,8 +28,9 @@ SystemVerilog for ASAP7 at 390.625 MHz, in one clock domain.
   detection and signaling for local and remote faults.
 - MAC with CRC-32 at 8 bytes per cycle, start in lane 0 or 4, minimum gap, no
   block sequence that a Clause 49 receiver rejects (no start block directly
-  after an error block, no error block directly after a terminate block), and
-  dropping of runts, oversize frames and code errors.
+  after an error block, no error block directly after a terminate block), a
+  length guard that ends any frame past the longest one with an error block,
+  and dropping of runts, oversize frames and code errors.
 - Order frames from 16 templates of 32 to 512 bytes with up to four late
   fields anywhere in the message, its last byte included, a compensation field
   that keeps the TCP checksum written at arm time valid, and two banks of late
@@ -33,7 +38,8 @@ SystemVerilog for ASAP7 at 390.625 MHz, in one clock domain.
 - Abort at any point before the commit point, by the strategy, a late miss, a
   missing commit, a link fault or a session teardown. Sequence space is
   consumed only at the commit point, and a committed order cut by a link fault
-  goes out again as soon as the link is back.
+  goes out again as soon as the link is back, even behind unacknowledged
+  messages.
 - 512-cell retransmit pool with per-session lists and quotas and a write
   ownership tag per reservation, RTO with backoff, fast retransmit, recovery
   and window probes.
@@ -89,29 +95,34 @@ step and their versions are in [tools/README.rst](tools/README.rst).
 | Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns | 0 ps | +368.0 ps, 0 failing endpoints, 292,962 cells (built for speed) | `make synth` |
 | Line and branch coverage, checkers and RAM models excluded | 90% each | 98.7% of lines, 98.6% of branches, 93 of 93 cover points, assertions on, every unit folder also from one random initial state and the top level from three | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 equivalent, none waived | `make mutants` |
-| Formal proofs | pass | 7 of 7 tasks: frame termination and block-sequence rules by induction, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells | `make formal` |
+| Formal proofs | pass | 7 of 7 tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells | `make formal` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
 | Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 22 of 22 units meet every check, see Layout | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed in 923 cycles on the 292,962-cell netlist, control outputs known from reset | `make gate` |
 
-`make test` runs 284 tests: 183 in the 14 unit folders and 101 in the 57
-top-level modules. In the last run 283 passed and one failed, a known issue
-(`test_link_after_abort_host_25g`, a host frame that starts half a block
-late). `make coverage` runs the same tests under Verilator with assertions on,
-every unit folder again from one random initial state and the top level from
-three. Its figures above come from the run before the last change to the
-receive window unit. The last `.ci/run` on a clean clone took 25 minutes on
-eight cores, before the coverage runs from random state and with assertions
-were added.
+`make test` runs 288 tests: 185 in the 14 unit folders and 103 in the 58
+top-level modules. In the last run all 288 passed. `make coverage` runs the
+same tests under Verilator with assertions on, every unit folder again from
+one random initial state and the top level from three. Its figures above come
+from the run before the last change to the receive window unit. The last
+`.ci/run` on a clean clone took 25 minutes on eight cores, before the coverage
+runs from random state and with assertions were added.
+
+The coverage, mutation, synthesis, layout and gate-level figures above come
+from the design before three later changes: the start lane of host frames,
+the retransmission of a cut committed order and the frame length guard of the
+transmit MAC. Those runs have not been repeated since.
 
 ## Status
 
 This is release 1.0. Every feature of the requirements is built and tested at
-the top level, every target is met, `make lint test elab coverage formal
-mutants` passes in CI, and `make synth`, `make model` and `make pnr` pass
-outside it. No known issue is a data corruption or a hang.
-[doc/known_issues.rst](doc/known_issues.rst) lists the one failing test, the
-checks that stay bounded or outside CI, and the known weaknesses.
+the top level and every target is met. The engine passes lint, its tests,
+the elaboration check and its proofs on this design. `make coverage` and
+`make mutants` passed in CI, and `make synth`, `make model` and `make pnr`
+outside it, before the three changes named above. No known issue is a data
+corruption or a hang.
+[doc/known_issues.rst](doc/known_issues.rst) lists the checks that stay
+bounded or outside CI and the known weaknesses.
 
 ## Layout
 
