@@ -377,12 +377,14 @@ ceil(length / 128) cells. It is refused when the feed's stored and reserved
 cells plus its own would pass ``FEED_QUOTA``, or when it does not cover
 ``expected`` and would leave fewer than 12 free cells (one maximum-length
 packet, kept for packets that fill a gap), or when too few cells are free.
-A refusal at the quota or for too few free cells, for a feed with an open
-gap or for a packet above ``expected``, declares that gap lost at once. A
-refusal that only keeps the reserve declares nothing, because the reserve is
-there for the packet that fills the gap. ``IRQ_STATUS.STORE_FULL`` is raised
-by every refusal. The store covers about 20 µs of a full 25G line, which bounds
-the skew between lines that is absorbed at full load.
+A refusal at the quota or for too few free cells, while the feed has a gap,
+declares that gap lost as soon as the gap is open (nothing of the feed in
+flight and no front chain). A refusal with no gap only drops the packet,
+because no gap end is known yet, and the loss is found and recovered like any
+other. A refusal that only keeps the reserve declares nothing, because the
+reserve is there for the packet that fills the gap. ``IRQ_STATUS.STORE_FULL``
+is raised by every refusal. The store covers about 20 µs of a full 25G line,
+which bounds the skew between lines that is absorbed at full load.
 
 Session end
 ~~~~~~~~~~~

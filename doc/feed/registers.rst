@@ -441,7 +441,9 @@ in a later cycle than the event.
      - a packet was dropped because the store refused its cells.
    * - 18
      - ``DECIDE_DUPLICATE``
-     - a packet with nothing new was dropped at its header.
+     - a packet with nothing new was dropped at its header, or a stored
+       packet with nothing new was freed at its end (a standby copy freed
+       when its cut-through copy ends good counts here too).
    * - 19
      - ``DECIDE_STORE``
      - a packet was routed to the store.
