@@ -186,7 +186,8 @@ Requests
 ``decide_request`` is valid and ready. The request unit builds the request
 frame and queues it for a line: the line of ``request_line`` for an even
 ``attempt`` and the other line for an odd one, except that a line with a
-local or remote fault is never chosen while the other has none.
+local or remote fault is never chosen while the other has none. The lanes
+outside ``keep`` in the last word of a request frame are zero.
 
 Host commands
 ~~~~~~~~~~~~~

@@ -59,11 +59,11 @@ Results
 -------
 
 The table was drawn once every unit, the decision unit included, had passing
-unit tests, and run once with ``python3 dv/mutants/run.py --block feed`` with
-four jobs on eight cores shared with other work. The run took 463 s. Every
-baseline passed, no row failed to build and no line was gone.
+unit tests. Its first run, ``python3 dv/mutants/run.py --block feed`` with
+four jobs on eight cores shared with other work, took 463 s. Every baseline
+passed, no row failed to build and no line was gone.
 
-.. list-table:: Run of the drawn table
+.. list-table:: First run of the drawn table
    :header-rows: 1
    :widths: 25 15 15 45
 
@@ -111,39 +111,71 @@ is in the table.
 Survivors
 ---------
 
+The first run left three survivors, and each now has a unit test that kills
+it.
+
 F02 turns the ``&&`` in ``alloc.covers_expected`` of ``gft_feed_decide_pipe``
 into ``||``, so a stored packet that lies wholly above ``expected`` is also
-marked as covering it and may take the store's reserve. The fault is real.
-The decision unit's store model grants from its free cells alone and no test
-compares the bit, so the unit tests need a case of their own. Every
-allocation should be checked against the model (``learn``, or the packet's
-first sequence number at or below ``expected`` and its end above it), and a
-directed test should leave the store model fewer than ``cells + 12`` free
-cells, with the reserve rule of the store, and send a packet above
-``expected``. It must be refused, and a packet that covers ``expected`` must
-then still be granted.
+marked as covering it and may take the store's reserve. The fault is real,
+but the decision unit's store model granted from its free cells alone and no
+test looked at the bit. The store model now keeps the reserve of 12 cells as
+the store does, and every cell request of a directed test is compared with
+the rule model, which sets ``covers_expected`` while learning or when the
+packet's first sequence number is at or below ``expected`` and its end above
+it. ``test_store_reserve`` leaves 12 cells free, sends a packet above
+``expected``, which must be refused, and then stores the packet at
+``expected`` through the reserve. The fault now fails the first directed test
+that stores a packet above ``expected`` (``test_front_and_held_chains``), and
+``test_store_reserve`` also fails on it when run alone.
 
 F26 turns the round-robin over the feeds in ``gft_feed_decide`` from upward
 (the feed after the last one served first) to downward. Both orders serve
-every waiting feed within eight picks, so every test passes, but the order of
-decisions between feeds changes at the unit's ports and the fault is not
-equivalent. The decision unit's description says only that feed events go
-round-robin. Once it names the direction, a test can make two feeds ready in
-one cycle after reset (feeds 1 and 7, with feed 0 last served), for example
-with two deliverable front chains, and check that feed 1 is served first.
+every waiting feed within eight picks, so no test noticed, but the order of
+decisions between feeds changes at the unit's ports. The decision unit's
+description now states the upward order. ``test_feed_round_robin`` holds a
+request of feed 0 at the request port while the gap timers of feeds 7 and 1
+run out, then releases the port and checks that feed 1 is served before
+feed 7.
 
 F14 fills the unused end of the untagged request frame image in
 ``gft_feed_request`` with ones instead of zeros. Those bytes reach the port
 only in the two lanes past ``keep`` of the last word, and the line
-transmitter, the only consumer of request words, zeroes every lane outside
-``keep`` before it encodes a block. The fault therefore changes nothing at the
-ports of the feed handler, but the request unit's own output does change.
+transmitter zeroes every lane outside ``keep`` before it encodes a block, so
+the fault changes nothing at the ports of the feed handler.
 ``python3 dv/mutants/equivalence.py --block feed F14`` proved 1,984 of the
 1,985 partitions of ``gft_feed_request`` equal and failed the one of the frame
-image, as expected, in 508 s. No unit test can kill the fault while the frame
-word leaves the lanes outside ``keep`` undefined. It can be waived for that
-reason, or the frame word can be required to carry zeros outside ``keep`` and
-the request tests can compare the whole last word.
+image, as expected, in 508 s. Rather than waive the row, we now require the
+lanes outside ``keep`` in the last word of a request frame to be zero (Feed
+handler design, Requests). The request tests compare every frame word whole,
+so ``test_frames_random`` fails on the fault.
 
-F02, F14 and F26 stay survivors until they are tested, proved or waived, so
-the feed handler's table does not pass yet.
+The rows of both units were then run again with::
+
+   python3 dv/mutants/run.py --block feed --jobs 4 decide request
+
+The run took 64 s, and all ten rows were killed, the seven that the first
+run killed by the same tests as before. The decision unit's baseline has one
+failing test, ``test_reserve_refusal_keeps_gap``, which checks a refusal rule
+that the unit does not meet yet (Feed handler design, Decision unit). It
+kills no row, but the run fails until the test passes or is listed as a known
+issue.
+
+.. list-table:: Former survivors in the second run
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Row
+     - Unit
+     - Killed by
+   * - F02
+     - ``decide``
+     - ``test_decide.test_front_and_held_chains``
+   * - F14
+     - ``request``
+     - ``test_request.test_frames_random``
+   * - F26
+     - ``decide``
+     - ``test_decide.test_feed_round_robin``
+
+Every row of the table now has a killing test and none is waived. The whole
+table has not been run again since the first run.

@@ -51,8 +51,11 @@ their feed is in stage 3, so that the same event is not picked twice.
 
 Stage 0 serves route requests first, alternating between the lines when both
 wait, then CUT and heartbeat or session-end verdicts (line A first), then good
-stored pulses, then feed events round-robin over the feeds. Within a feed the
-order is host command, lost gap, timer, delivery. An event is picked only if
+stored pulses, then feed events round-robin over the feeds. The round-robin
+goes upward from the feed whose event was picked last and wraps from 7 to 0,
+and that feed itself comes last. For example, with feed 0 served last and
+feeds 1 and 7 waiting, feed 1 goes first. Within a feed the order is host
+command, lost gap, timer, delivery. An event is picked only if
 the output queue (4 commands) and the chain queue (8 operations) have room
 for the most it can push, counting what the events already in stages 1 to 3
 may push.
@@ -182,7 +185,10 @@ routes" and "Gaps and recovery", made exact as follows.
   Once nothing of the feed is in flight and it has no front chain, a marked
   feed with an open gap has the gap declared lost. Without an open gap there is
   no known gap end, so the mark is dropped and the range is found later like
-  any other loss.
+  any other loss. Note that a refusal for the store's reserve alone should
+  declare nothing (Feed handler interface, Store and quotas). The unit does
+  not yet tell it apart from a quota or full refusal, so it marks the feed
+  and loses the gap, and ``test_reserve_refusal_keeps_gap`` fails.
 * Before the store's initialization ends, a packet that would be stored is
   dropped without asking and counts ``decide_no_cells``.
 * Stored pulse, in this order: a disabled or ended feed frees the packet. A
@@ -327,12 +333,14 @@ The unit testbench (``dv/feed/unit/decide``) drives both parser lines, the
 store, the output unit, the request unit and the register port from small
 Python models. The store model owns every cell and fails on a LINK or FREE
 of a cell the unit does not own, and on a chain whose length differs from its
-cell count. The output model takes commands in order, reads chains through
+cell count. It grants as the store does, keeping the reserve of 12 cells for
+a request with ``covers_expected`` set. The output model takes commands in order, reads chains through
 the store model's links and checks, per feed, that every CUT, CHAIN and GAP
 starts at the strategy's next message and that a chain has no hole. Directed
 tests run one event at a time through the unit and through a rule model
-(``decide_model.py``) and compare route answers, output commands, requests,
-event counts and readback.
+(``decide_model.py``) and compare route answers, cell requests with their
+``covers_expected`` bit, output commands, requests, event counts and
+readback.
 
 .. list-table::
    :header-rows: 1
@@ -361,6 +369,15 @@ event counts and readback.
      - ``REQUEST_MAX`` on the request count.
    * - ``test_store_refusal``
      - Refusal without a gap only drops, refusal with a gap open loses it.
+   * - ``test_store_reserve``
+     - With 12 cells free, a packet above ``expected`` is refused and the
+       packet at ``expected`` is stored through the reserve.
+   * - ``test_reserve_refusal_keeps_gap``
+     - A packet above an open gap refused for the reserve alone, then the
+       fill stored through the reserve. Fails, see the store refusal rule.
+   * - ``test_feed_round_robin``
+     - Timer events of feeds 7 and 1 wait together behind a request of feed 0
+       and are served in the order 1, 7.
    * - ``test_heartbeat_gap``
      - Heartbeat at and above ``expected``, gap widened and lost.
    * - ``test_session_checks``

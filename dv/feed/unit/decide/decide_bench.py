@@ -15,6 +15,7 @@ from decide_model import (ALLOC, ALLOC_REQ, CFG, CHAIN, CUT, DATA, DROP, END, EV
 CLOCK_PS = 2560
 ROUTE_WAIT_MAX = 12
 FIFO_FREE = 255
+STORE_RESERVE = 12
 
 
 def read(signal):
@@ -57,14 +58,22 @@ class Store:
         self.link = {}
         self.packet_at = {}
         self.reserved = [deque() for _ in range(LINES)]
+        self.asked = [[] for _ in range(LINES)]
         self.refuse = None
         self.answer = None
 
     def alloc(self, request):
         need = request["cells"]
+        self.asked[request["line"]].append(request)
         refuse = self.refuse(request) if self.refuse else None
         if refuse is None and len(self.free) < need:
             refuse = "full"
+
+        # A refusal for the reserve alone sets neither reason flag
+        short = len(self.free) < need + STORE_RESERVE
+        if refuse is None and short and not request["covers_expected"]:
+            refuse = "reserve"
+        request["refuse"] = refuse
         if refuse is None:
             taken = [self.free.popleft() for _ in range(need)]
             for cell in taken:

@@ -114,6 +114,7 @@ class Outputs:
     """What the model expects the unit to give for one event."""
     route: int = None
     alloc: bool = False
+    covers_expected: bool = None
     out: list = field(default_factory=list)
     freed: list = field(default_factory=list)
     requests: list = field(default_factory=list)
@@ -172,12 +173,13 @@ class RuleModel:
             return result
         result.route = None
         result.alloc = True
+        result.covers_expected = learn or seq <= state.expected < end
         record.route = STORE
         record.lose = not learn and (state.gap != GAP_NONE or seq > state.expected)
         return result
 
     # The store's answer to a STORE route
-    def alloc_answer(self, line, grant):
+    def alloc_answer(self, line, grant, reserve_only=False):
         record = self.records[line]
         result = Outputs(route=STORE if grant else DROP)
         if grant:
@@ -185,7 +187,10 @@ class RuleModel:
             return result
         record.route = DROP
         self.count("decide_no_cells")
-        if record.lose:
+
+        # The reserve is there for the packet that fills the gap, so a refusal
+        # that only keeps it declares nothing
+        if record.lose and not reserve_only:
             self.lost_pending[record.feed] = True
             self.after(record.feed, result)
         return result

@@ -43,9 +43,16 @@ class Directed:
         bench, model = self.bench, self.model
         outputs = model.route(line, packet.feed, packet.seq, packet.count, packet.kind,
                               packet.session_ok, bench.output.cut_ready())
+        bench.store.asked[line].clear()
         route = await bench.ask(line, packet)
+        asked = bench.store.asked[line]
+        assert len(asked) == int(outputs.alloc), \
+            f"{len(asked)} cell requests, model {int(outputs.alloc)} for {vars(packet)}"
         if outputs.alloc:
-            answer = model.alloc_answer(line, route == STORE)
+            assert asked[0]["covers_expected"] == outputs.covers_expected, \
+                f"covers_expected {asked[0]['covers_expected']}, model " \
+                f"{int(outputs.covers_expected)} for {vars(packet)}"
+            answer = model.alloc_answer(line, route == STORE, asked[0]["refuse"] == "reserve")
             assert route == answer.route, f"route {route}, model {answer.route} for {vars(packet)}"
             self.take(answer)
         else:
@@ -292,6 +299,101 @@ async def test_store_refusal(dut):
     run.compare()
     assert bench.strategy.gaps[0] == [(3, 4)]
     assert bench.counts["decide_no_cells"] == 2
+    bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_store_reserve(dut):
+    """Only a packet that covers expected may take the last 12 free cells."""
+    bench, run = await start(dut, cells=24)
+    await run.enable(1, 1)
+    await run.enable(0, 10)
+
+    # Feed 1 holds 12 cells above a gap, the second packet exactly at the reserve
+    assert await run.send(1, Packet(1, 50, 10, length=1280)) == STORE
+    assert await run.send(1, Packet(1, 60, 2, length=256)) == STORE
+    assert len(bench.store.free) == 12
+
+    assert await run.send(0, Packet(0, 20, 2, length=256)) == DROP
+    assert bench.store.asked[0][0]["covers_expected"] == 0
+    assert bench.state(0)["gap"] == GAP_NONE
+
+    # The packet at expected is stored through the reserve and delivered
+    bench.output.block_cut = True
+    assert await run.send(0, Packet(0, 10, 10, length=1280)) == STORE
+    assert bench.store.asked[0][0]["covers_expected"] == 1
+    bench.output.block_cut = False
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.next[0] == 20
+    assert bench.counts["decide_no_cells"] == 1
+    assert not bench.strategy.gaps[0]
+
+    await run.host(1, CMD_DISABLE)
+    await bench.settle()
+    run.compare()
+    bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_reserve_refusal_keeps_gap(dut):
+    """A packet above an open gap refused for the reserve alone leaves the gap open."""
+    bench, run = await start(dut, cells=24)
+    await run.enable(0, 10)
+    assert await run.send(1, Packet(0, 50, 10, length=1280)) == STORE
+    assert await run.send(1, Packet(0, 60, 2, length=256)) == STORE
+    assert bench.state(0)["gap"] == GAP_WAIT
+    assert len(bench.store.free) == 12
+
+    assert await run.send(0, Packet(0, 62, 2, length=256)) == DROP
+    assert bench.store.asked[0][0]["refuse"] == "reserve"
+    await bench.settle()
+    run.compare()
+    assert bench.state(0)["gap"] == GAP_WAIT
+    assert not bench.strategy.gaps[0]
+
+    # The fill is stored through the reserve and the held chain follows it
+    bench.output.block_cut = True
+    assert await run.send(0, Packet(0, 10, 40, length=1280)) == STORE
+    bench.output.block_cut = False
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.next[0] == 62
+    bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_feed_round_robin(dut):
+    """Feeds that wait together are served upward from the one served last."""
+    bench, run = await start(dut, gap_wait=100)
+    for feed in (7, 1, 0):
+        await run.enable(feed, 1)
+
+    # Feed 0 asks first, and its request is held at the port
+    bench.request_ready_chance = 0.0
+    assert await run.send(0, Packet(0, 5, 2)) == STORE
+    await run.timers(0, [100])
+    assert bench.requests == []
+
+    # Gaps of feeds 7 and 1 time out while the request port is busy
+    assert await run.send(1, Packet(7, 5, 2)) == STORE
+    assert await run.send(0, Packet(1, 5, 2)) == STORE
+    await bench.cycles(150)
+    assert bench.state(1)["gap"] == GAP_WAIT
+    assert bench.state(7)["gap"] == GAP_WAIT
+
+    # Feed 1 follows feed 0, although feed 7 opened its gap first
+    bench.request_ready_chance = 1.0
+    await bench.cycles(30)
+    for feed in (1, 7):
+        run.take(run.model.timer(feed))
+    run.compare()
+    assert [request[0] for request in bench.requests] == [0, 1, 7]
+
+    for feed in (0, 1, 7):
+        await run.host(feed, CMD_DISABLE)
+    await bench.settle()
+    run.compare()
     bench.check_store_empty()
 
 

@@ -93,7 +93,7 @@ class Bench:
                     self.fail(f"line {line}: keep {keep:#04x} not contiguous from lane 0")
                 if not last and keep != 0xFF:
                     self.fail(f"line {line}: partial word before the last")
-                self.words[line].append(data.to_bytes(8, "little")[:bin(keep).count("1")])
+                self.words[line].append((data, keep))
                 if last:
                     self.finish(line)
 
@@ -111,12 +111,12 @@ class Bench:
             dut.request_valid.value = 0
 
     def finish(self, line):
-        frame = b"".join(self.words[line])
+        words = self.words[line]
         self.words[line] = []
         if self.current is None:
             self.fail(f"line {line}: frame with no request taken")
             return
-        self.sent.append((self.current, line, frame))
+        self.sent.append((self.current, line, words))
         self.current = None
 
     async def run(self, requests, settings, faults=None, limit_per_request=200):
@@ -134,10 +134,10 @@ class Bench:
             else:
                 self.fail(f"request {request} not sent within {limit_per_request} cycles")
                 return
-            _, line, frame = self.sent[-1]
-            self.check(settings, request, line, frame)
+            _, line, words = self.sent[-1]
+            self.check(settings, request, line, words)
 
-    def check(self, settings, request, line, frame):
+    def check(self, settings, request, line, words):
         want_line = expected_line(settings.request_line, request["attempt"], self.local_fault,
                                   self.remote_fault)
         if line != want_line:
@@ -145,8 +145,15 @@ class Bench:
                       f"(request line {settings.request_line}, local {self.local_fault}, "
                       f"remote {self.remote_fault})")
         expected = request_frame(settings, request["feed"], request["seq"], request["count"])
+        frame = b"".join(data.to_bytes(8, "little")[:bin(keep).count("1")] for data, keep in words)
         if frame != expected:
             self.fail(f"request {request}: frame\n{frame.hex()}\nexpected\n{expected.hex()}")
+
+        # Lanes outside keep of the last word must be zero as well
+        image = b"".join(data.to_bytes(8, "little") for data, _ in words)
+        padded = expected + bytes(-len(expected) % 8)
+        if image != padded:
+            self.fail(f"request {request}: words\n{image.hex()}\nexpected\n{padded.hex()}")
         for fault in check_request_frame(frame):
             self.fail(f"request {request}: {fault}")
 
