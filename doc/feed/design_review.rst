@@ -6,8 +6,9 @@ no part in it, working concrete cases through it in ordinary operation, at
 limits, errors and mode changes, and against its budgets. Rows FD-01 to FD-05
 are that review's findings. Rows RM-1 to RM-4 are counterexamples that the
 route and link model found in the rules as first written (see the feed
-handler's protocol models document). Rows FS-1 and FS-2 are faults of the plan
-that came up while the store and parser were designed. Top-level tests are in
+handler's protocol models document), and rows DP-1 and DP-2 come from the
+decision-pipeline model. Rows FS-1 and FS-2 are faults of the plan that came
+up while the store and parser were designed. Top-level tests are in
 ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
 
 .. list-table::
@@ -27,14 +28,14 @@ that came up while the store and parser were designed. Top-level tests are in
      - A copy that overlaps only the range in flight is stored as the
        feed's standby copy, freed if the copy in flight ends good and made
        deliverable if it ends bad.
-     - ``test_fd01_standby``, at 25G and 10G
+     - ``test_fd01.test_fcs_error_25g``, ``_10g`` and ``test_fd01.test_truncated_25g``, ``_10g``
    * - FD-02
      - With a 64-bit aligned output, 17-byte messages need 3 output words per
        19 line bytes, so at line rate the FIFO and then the store fill and
        gaps are declared with no loss on either line.
      - high
      - Message stream, elastic FIFO and splitter are 128 bits wide.
-     - ``test_fd02_throughput``; unit test ``test_out.test_full_rate``
+     - ``test_fd02`` (12-, 17- and 25-byte messages and the mix), ``test_targets.test_throughput_25g``; unit test ``test_out.test_full_rate``
    * - FD-03
      - A loses [10,15) and [15,20), A's [20,25) is held, and B's [10,15)
        arrives stored while the output serves another feed. It is neither
@@ -43,7 +44,7 @@ that came up while the store and parser were designed. Top-level tests are in
      - high
      - A front chain that starts at or below ``expected`` beside the held
        chain above the gap, joined in one step when they meet.
-     - ``test_fd03_chains``
+     - ``test_fd03.test_late_b_25g``, ``_10g``, ``test_fd03.test_server_boundaries_25g``, ``_10g``
    * - FD-04
      - Route requests for copies of one range from both lines in consecutive
        cycles. B's 64-bit compare runs before A's state write, so both are cut
@@ -51,7 +52,7 @@ that came up while the store and parser were designed. Top-level tests are in
      - medium
      - An interlock: a decision on a feed that an earlier decision in the
        pipeline has touched waits until that state is written.
-     - Decision-pipeline model; ``test_fd04_offsets``; unit test of the
+     - Decision-pipeline model; ``test_fd04.test_offsets_25g``, ``_10g``; unit test of the
        decision unit at every offset 0 to 4
    * - FD-05
      - Requests go to line A and A's receive fibre is cut. A sends remote
@@ -61,7 +62,7 @@ that came up while the store and parser were designed. Top-level tests are in
      - A request uses the configured line only while it has no local or
        remote fault, retries alternate lines, and frames queued for a
        faulted line are flushed and counted.
-     - ``test_fd05_request_line``; unit tests
+     - ``test_fd05`` (local and remote fault, 25G and 10G); unit tests
        ``test_request.test_line_choice``,
        ``test_tx_faults.test_local_fault_flush``
    * - RM-1
@@ -72,7 +73,7 @@ that came up while the store and parser were designed. Top-level tests are in
      - When ``expected`` reaches ``held_start`` with no front chain, the held
        chain becomes the front chain, or is freed if it ends at or below
        ``expected``.
-     - Route model; ``test_rm_cases``
+     - Route model; ``test_rm_cases`` (RM-1 to RM-4, 25G and 10G)
    * - RM-2
      - A stored packet that continues the front chain but does not cover
        ``expected`` is freed as not adjacent, and is requested again or
@@ -80,7 +81,7 @@ that came up while the store and parser were designed. Top-level tests are in
      - medium
      - A stored packet with ``seq <= front_end < seq + count`` is appended to
        the front chain whether or not it covers ``expected``.
-     - Route model; ``test_rm_cases``
+     - Route model; ``test_rm_cases`` (RM-1 to RM-4, 25G and 10G)
    * - RM-3
      - A server answer [0,2) is cut through, B's [1,2) becomes the standby
        copy, and the answer ends bad. The standby copy becomes the front
@@ -89,7 +90,7 @@ that came up while the store and parser were designed. Top-level tests are in
      - A copy in the range in flight is the standby copy only if it covers
        ``expected``. At a bad end the standby copy becomes the front chain,
        or is freed if a front chain has formed.
-     - Route model; ``test_rm_cases``
+     - Route model; ``test_rm_cases`` (RM-1 to RM-4, 25G and 10G)
    * - RM-4
      - A cut-through copy ends bad and a stored copy of the same range
        follows. If the splitter counted the cancelled messages as delivered,
@@ -98,7 +99,7 @@ that came up while the store and parser were designed. Top-level tests are in
      - A chain's skip point moves only with messages of packets that are not
        cancelled, and a cut-through packet's messages never move it.
      - Route model; unit test ``test_out.test_live_verdicts``;
-       ``test_rm_cases``
+       ``test_rm_cases.test_rm4_standby_25g`` and ``test_rm4_front_25g``
    * - FS-1
      - The store's slot scheme gave each writer one RAM slot in four. A
        packet's partial last RAM word and back-to-back short packets fill RAM
@@ -118,3 +119,19 @@ that came up while the store and parser were designed. Top-level tests are in
      - A UDP length above 1480 is a length error and the frame is dropped
        and counted.
      - Unit test ``test_parse.test_reject_reasons``
+   * - DP-1
+     - A standby copy that becomes the front chain at a bad verdict can end
+       at or past the held chain's start, and left alone the two chains
+       would wait side by side with the held one never delivered.
+     - medium
+     - The join check runs after every decision, not only after a stored
+       pulse.
+     - Decision-pipeline model; unit test
+       ``test_decide.test_standby_joins_held``
+   * - DP-2
+     - A stored pulse of a packet that ended bad left its line's store
+       record in place, so the line's next stored packet was judged with
+       the wrong range.
+     - high
+     - Every stored pulse, good or bad, closes its line's record.
+     - Decision-pipeline model; unit tests of the decision unit
