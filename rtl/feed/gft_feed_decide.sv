@@ -53,6 +53,8 @@ module gft_feed_decide
   gft_feed_stored_t    [      GFT_FEED_LINES-1:0]                     stored_q;
   logic                [      GFT_FEED_LINES-1:0]                     stored_busy_q;
   decide_route_rec_t   [      GFT_FEED_LINES-1:0]                     route_rec_q;
+  decide_route_rec_t   [      GFT_FEED_LINES-1:0]                     route_next_q;
+  logic                [      GFT_FEED_LINES-1:0]                     record_shift;
   decide_store_rec_t   [      GFT_FEED_LINES-1:0]                     store_rec_q;
 
   // Pending feed events
@@ -344,18 +346,49 @@ module gft_feed_decide
       if (parse_decide_route_req[line].valid) route_req_q[line] <= parse_decide_route_req[line];
     end
 
-    // Route record
+    // Route records. The parser may ask for a packet's route before the
+    // verdict of the packet ahead of it is taken, so each line keeps two
+    // records, the older first. A cell answer belongs to the older record
+    // still waiting for its route.
+    decide_route_rec_t record_first;
+    decide_route_rec_t record_second;
+
+    assign record_shift[line] = verdict_direct[line]
+        || (done_here && done_event.kind == DECIDE_EV_VERDICT);
+
+    always_comb begin
+      record_first  = route_rec_q[line];
+      record_second = route_next_q[line];
+
+      if (reply_here && route_rec_q[line].valid && !route_rec_q[line].final_route) begin
+        record_first.final_route = 1'b1;
+        record_first.route       = reply_grant ? GFT_FEED_ROUTE_STORE : GFT_FEED_ROUTE_DROP;
+      end else if (reply_here) begin
+        record_second.final_route = 1'b1;
+        record_second.route       = reply_grant ? GFT_FEED_ROUTE_STORE : GFT_FEED_ROUTE_DROP;
+      end
+
+      if (record_shift[line]) begin
+        record_first        = record_second;
+        record_second.valid = 1'b0;
+      end
+
+      if (record_valid && done_event.line == line) begin
+        if (record_first.valid) begin
+          record_second = record;
+        end else begin
+          record_first = record;
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        route_rec_q[line] <= '0;
-      end else if (record_valid && done_event.line == line) begin
-        route_rec_q[line] <= record;
-      end else if (reply_here) begin
-        route_rec_q[line].final_route <= 1'b1;
-        route_rec_q[line].route <= reply_grant ? GFT_FEED_ROUTE_STORE : GFT_FEED_ROUTE_DROP;
-      end else if (verdict_direct[line]
-                   || (done_here && done_event.kind == DECIDE_EV_VERDICT)) begin
-        route_rec_q[line].valid <= 1'b0;
+        route_rec_q[line]  <= '0;
+        route_next_q[line] <= '0;
+      end else begin
+        route_rec_q[line]  <= record_first;
+        route_next_q[line] <= record_second;
       end
     end
 
@@ -471,10 +504,13 @@ module gft_feed_decide
       if (command_take) command_value_q[feed] <= regs_decide_cmd.value;
     end
 
+    // A refusal that only keeps the reserve declares nothing, because the
+    // reserve is there for the packet that fills the gap
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lost_pending_q[feed] <= 1'b0;
       end else if (reply_context_q.valid && !reply_grant && reply_context_q.lose
+                   && (store_decide_alloc.refuse_quota || store_decide_alloc.refuse_full)
                    && reply_context_q.feed == GFT_FEED_W'(feed)) begin
         lost_pending_q[feed] <= 1'b1;
       end else if (done_here && done_event.kind == DECIDE_EV_LOST) begin

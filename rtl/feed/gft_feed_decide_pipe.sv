@@ -172,6 +172,12 @@ module gft_feed_decide_pipe
     s2_compare.gap_end_lt_seq            = state.gap_end < seq;
     s2_compare.held_start_le_standby_end = state.held_start <= state.standby_end;
     s2_compare.standby_end_lt_held_end   = state.standby_end < state.held_end;
+    s2_compare.heartbeat_lt_seq          = state.heartbeat_end < seq;
+    s2_compare.seq_lt_heartbeat          = seq < state.heartbeat_end;
+    s2_compare.expected_lt_heartbeat     = state.expected < state.heartbeat_end;
+    s2_compare.claim_end_lt_heartbeat    = state.claim_end < state.heartbeat_end;
+    s2_compare.front_end_lt_heartbeat    = state.front_end < state.heartbeat_end;
+    s2_compare.gap_end_lt_heartbeat      = state.gap_end < state.heartbeat_end;
   end
 
   // Stage 3: the rules
@@ -221,6 +227,7 @@ module gft_feed_decide_pipe
     logic                                   join_reach;
     logic            [  GFT_FEED_SEQ_W-1:0] join_end;
     logic                                   front_kept;
+    logic                                   heartbeat_above;
     logic            [GFT_FEED_WORDS_W-1:0] words;
     logic            [GFT_FEED_COUNT_W-1:0] request_count;
 
@@ -263,6 +270,7 @@ module gft_feed_decide_pipe
     join_reach = 1'b0;
     join_end = state.front_end;
     front_kept = 1'b0;
+    heartbeat_above = compare.expected_lt_heartbeat;
     words = GFT_FEED_WORDS_W'((32'(event_in.length) + 32'd7) >> 3);
     request_count = (s3_gap_count_q > GFT_FEED_SEQ_W'(regs_decide_cfg.request_max))
         ? regs_decide_cfg.request_max : s3_gap_count_q[GFT_FEED_COUNT_W-1:0];
@@ -294,6 +302,7 @@ module gft_feed_decide_pipe
             if (learn) begin
               next_state.expected  = event_in.seq;
               next_state.claim_end = event_in.seq;
+              heartbeat_above      = compare.seq_lt_heartbeat;
             end
             duplicate = !learn && (compare.end_le_expected
                 || (state.front.valid && compare.end_le_front_end)
@@ -341,6 +350,7 @@ module gft_feed_decide_pipe
             next_state.in_flight = 1'b0;
             if (event_in.good) begin
               next_state.expected = state.claim_end;
+              heartbeat_above     = compare.claim_end_lt_heartbeat;
               progress            = 1'b1;
               progress_closes     = compare.gap_end_le_claim_end;
               if (state.standby.valid) begin
@@ -379,22 +389,19 @@ module gft_feed_decide_pipe
           end else if (state.enabled && !state.ended) begin
             if (event_in.pkt_kind == GFT_FEED_PKT_HEARTBEAT) begin
               events.decide_heartbeat = 1'b1;
-              if (!compare.seq_le_expected && !state.held.valid) begin
-                if (state.gap != GFT_FEED_GAP_NONE) begin
-                  if (compare.gap_end_lt_seq) next_state.gap_end = event_in.seq;
-                end else if (!state.front.valid && !state.in_flight) begin
-                  next_state.gap         = GFT_FEED_GAP_WAIT;
-                  next_state.gap_end     = event_in.seq;
-                  next_state.tries       = '0;
-                  timer_load             = 1'b1;
-                  events.decide_gap_open = 1'b1;
-                end
+              if (compare.heartbeat_lt_seq) next_state.heartbeat_end = event_in.seq;
+              heartbeat_above = compare.expected_lt_heartbeat || !compare.seq_le_expected;
+              if (!compare.seq_le_expected && !state.held.valid && state.gap != GFT_FEED_GAP_NONE
+                  && compare.gap_end_lt_seq) begin
+                next_state.gap_end = event_in.seq;
               end
             end else begin
               events.decide_session_end = 1'b1;
               next_state.ended          = 1'b1;
               next_state.gap            = GFT_FEED_GAP_NONE;
               next_state.tries          = '0;
+              next_state.heartbeat_end  = '0;
+              heartbeat_above           = 1'b0;
               if (state.front.valid && !state.in_flight) begin
                 out_main.valid       = 1'b1;
                 out_main.op          = GFT_FEED_OUT_CHAIN;
@@ -494,6 +501,7 @@ module gft_feed_decide_pipe
             next_state.expected    = state.front_end;
             next_state.claim_end   = state.front_end;
             next_state.front.valid = 1'b0;
+            heartbeat_above        = compare.front_end_lt_heartbeat;
             progress               = 1'b1;
             progress_closes        = compare.gap_end_le_front_end;
           end else begin
@@ -548,6 +556,8 @@ module gft_feed_decide_pipe
                 next_state.standby.valid = 1'b0;
                 next_state.gap           = GFT_FEED_GAP_NONE;
                 next_state.tries         = '0;
+                next_state.heartbeat_end = '0;
+                heartbeat_above          = 1'b0;
                 if (event_in.cmd == GFT_FEED_CMD_DISABLE) begin
                   next_state.enabled = 1'b0;
                 end else if (event_in.cmd == GFT_FEED_CMD_SET_EXPECTED) begin
@@ -588,6 +598,7 @@ module gft_feed_decide_pipe
         next_state.gap         = GFT_FEED_GAP_NONE;
         next_state.tries       = '0;
         next_state.learning    = 1'b0;
+        heartbeat_above        = compare.gap_end_lt_heartbeat;
         events.decide_gap_lost = 1'b1;
         if (state.held.valid) begin
           next_state.front      = state.held;
@@ -616,15 +627,16 @@ module gft_feed_decide_pipe
         next_state.gap_end = next_state.held_start;
       end
 
-      // Gap opens on a held chain with nothing ahead of it
-      if (next_state.gap == GFT_FEED_GAP_NONE && next_state.held.valid && !next_state.front.valid
-          && !next_state.in_flight) begin
+      // Gap opens on a held chain or a heartbeat above expected, with nothing ahead
+      if (next_state.gap == GFT_FEED_GAP_NONE && !next_state.front.valid && !next_state.in_flight
+          && (next_state.held.valid || heartbeat_above)) begin
         next_state.gap         = GFT_FEED_GAP_WAIT;
-        next_state.gap_end     = next_state.held_start;
+        next_state.gap_end     = next_state.heartbeat_end;
         next_state.tries       = '0;
         timer_load             = 1'b1;
         timer_load_value       = regs_decide_cfg.gap_wait;
         events.decide_gap_open = 1'b1;
+        if (next_state.held.valid) next_state.gap_end = next_state.held_start;
       end
     end
   end

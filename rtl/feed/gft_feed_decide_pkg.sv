@@ -63,6 +63,7 @@ package gft_feed_decide_pkg;
     gft_feed_gap_e               gap;
     logic [GFT_FEED_SEQ_W-1:0]   gap_end;
     logic [GFT_FEED_TRIES_W-1:0] tries;
+    logic [GFT_FEED_SEQ_W-1:0]   heartbeat_end;
     logic [GFT_FEED_SEQ_W-1:0]   expected;
     logic [GFT_FEED_SEQ_W-1:0]   claim_end;
   } decide_feed_t;
@@ -92,6 +93,12 @@ package gft_feed_decide_pkg;
     logic gap_end_lt_seq;
     logic held_start_le_standby_end;
     logic standby_end_lt_held_end;
+    logic heartbeat_lt_seq;
+    logic seq_lt_heartbeat;
+    logic expected_lt_heartbeat;
+    logic claim_end_lt_heartbeat;
+    logic front_end_lt_heartbeat;
+    logic gap_end_lt_heartbeat;
   } decide_compare_t;
 
   // Route record of one line, from the route decision to the verdict

@@ -11,10 +11,9 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rtl/checkers/*"
 // and a constant that no unit reads yet is not a fault.
 lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 
-// The decision unit reads a few fields of the shared structs: the cell answer
-// only as granted or not, the settings only for the gap and request fields,
-// and each event, feed entry and chain only for the fields of its own rule.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/feed/gft_feed_decide.sv" -match "*'store_decide_alloc'*"
+// The decision unit reads a few fields of the shared structs: the settings
+// only for the gap and request fields, and each event, feed entry and chain
+// only for the fields of its own rule.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/feed/gft_feed_decide.sv" -match "*'done_event'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/feed/gft_feed_decide_pipe.sv" -match "*'regs_decide_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/feed/gft_feed_decide_pipe.sv" -match "*'event_in'*"

@@ -32,10 +32,11 @@ Pipeline
      - Reads the feed's table entry through an 8:1 mux and adds ``seq`` and
        ``count`` of a route request. Both results are registered.
    * - 2
-     - Runs the 23 compares of the event's ``seq`` and end against the
-       entry's ``expected``, ``claim_end``, chain ends and ``gap_end``, and
-       the difference ``gap_end - expected``. Only the compare bits and the
-       difference are registered.
+     - Runs 29 compares, of the event's ``seq`` and end against the entry's
+       ``expected``, ``claim_end``, chain ends, ``gap_end`` and
+       ``heartbeat_end``, and of ``heartbeat_end`` against the entry's other
+       ends. It also takes the difference ``gap_end - expected``. Only the
+       compare bits and the difference are registered.
    * - 3
      - Applies the rules on those bits, writes the whole entry back and
        drives the results into their output registers and queues.
@@ -109,8 +110,17 @@ Line records and answer time
 Each line keeps the record of its packet from the route decision to the
 verdict: feed, ``seq``, end, kind, route, and whether it was ignored (wrong
 session, disabled or ended feed). A STORE packet's record moves at its verdict
-to a second record that waits for the stored pulse. Verdicts of STORE and DROP
+to a store record that waits for the stored pulse. Verdicts of STORE and DROP
 packets, and stored pulses of bad packets, are taken outside the pipeline.
+
+A line holds two route records, oldest first. The parser holds a packet's
+last word until its verdict and a packet's payload until its route is known,
+so the next packet's header can come before or with the verdict of the packet
+ahead. For example, two server answers sent back to back at 25G gave the
+route request of the second in the same cycle as the verdict of the first,
+which was being cut through. The request is picked first and its record goes
+behind the one still waiting for its verdict. A verdict always belongs to the
+older record, and a cell answer to the older record whose route is still open.
 
 A non-STORE answer leaves four cycles after stage 0 picks the request. A STORE
 decision registers its cell request at the end of stage 3, the store answers
@@ -121,10 +131,8 @@ the same feed, and then goes to the store, so its answer leaves 12 cycles
 after the request, which is the parser's limit. The checker asserts it.
 
 We rely on the frame gap for two orderings, and the checker asserts both: a
-line's next route request comes after its previous verdict is taken, and a
-line's next verdict comes after its previous stored packet is placed. Each
-takes a few cycles, and at 25G the next frame's header or end is at least 8
-cycles away.
+line never has more than two route records, and a line's next verdict comes
+after its previous stored packet is placed.
 
 Feed table
 ~~~~~~~~~~
@@ -157,6 +165,10 @@ Feed table
    * - ``gap``, ``gap_end``, ``tries``
      - NONE, 0, 0
      - Gap state, end of the missing range, requests sent.
+   * - ``heartbeat_end``
+     - 0
+     - Highest good heartbeat ``seq`` seen since the last host command or
+       session end.
 
 The gap timers and the pending host commands and lost-gap marks sit beside
 the table, so the tick and the register port never write an entry.
@@ -181,14 +193,13 @@ routes" and "Gaps and recovery", made exact as follows.
   without the duplicate check. Learning ends at the first rise of
   ``expected`` (good CUT verdict, delivery or lost gap).
 * Store refusal. The packet is dropped and counts ``decide_no_cells``. If the
-  feed had a gap open or the packet lay above ``expected``, the feed is marked.
-  Once nothing of the feed is in flight and it has no front chain, a marked
-  feed with an open gap has the gap declared lost. Without an open gap there is
-  no known gap end, so the mark is dropped and the range is found later like
-  any other loss. Note that a refusal for the store's reserve alone should
-  declare nothing (Feed handler interface, Store and quotas). The unit does
-  not yet tell it apart from a quota or full refusal, so it marks the feed
-  and loses the gap, and ``test_reserve_refusal_keeps_gap`` fails.
+  feed had a gap open or the packet lay above ``expected``, and the store
+  refused at the quota or for too few free cells (``refuse_quota`` or
+  ``refuse_full``), the feed is marked. A refusal that only keeps the reserve
+  marks nothing. Once nothing of the feed is in flight and it has no front
+  chain, a marked feed with an open gap has the gap declared lost. Without an
+  open gap there is no known gap end, so the mark is dropped and the range is
+  found later like any other loss.
 * Before the store's initialization ends, a packet that would be stored is
   dropped without asking and counts ``decide_no_cells``.
 * Stored pulse, in this order: a disabled or ended feed frees the packet. A
@@ -207,18 +218,23 @@ routes" and "Gaps and recovery", made exact as follows.
   there. A held chain reached by ``claim_end`` becomes the front chain. Bad
   sets ``claim_end = expected`` and makes the standby the front chain, or
   frees it when a front chain exists.
-* Heartbeat (good, feed enabled). Every one counts ``decide_heartbeat``. One
-  above ``expected`` widens an open gap that has no held chain, or opens a gap
-  to its ``seq`` when the feed has no held chain, no front chain and nothing
-  in flight. Otherwise it changes nothing, and a later heartbeat or packet
-  finds the loss.
+* Heartbeat (good, feed enabled). Every one counts ``decide_heartbeat`` and
+  raises ``heartbeat_end`` to its ``seq``. One above ``expected`` widens an
+  open gap that has no held chain. A heartbeat that comes while the feed has
+  a packet in flight or a front or held chain is not lost: once the feed gets
+  there, the gap rule below opens the gap to ``heartbeat_end``. For example,
+  with a front chain up to 15 waiting for the output and a heartbeat at 20,
+  the delivery of the chain opens the gap ``[15, 20)`` in the same decision.
 * Session end (good, feed enabled). The feed is marked ended. A front chain
   is delivered first (CHAIN, then END in the same decision) when nothing is in
   flight, and freed otherwise. Held and standby chains are freed and the gap
-  is cleared. No gap marker covers messages between ``expected`` and the end's
+  and ``heartbeat_end`` are cleared. No gap marker covers messages between ``expected`` and the end's
   ``seq``.
-* Gaps. A gap opens when a decision leaves a held chain with no front chain
-  and nothing in flight, with ``gap_end = held_start``. While a held chain
+* Gaps. A gap opens when a decision leaves no gap, no front chain and
+  nothing in flight, and either a held chain (``gap_end = held_start``) or
+  ``heartbeat_end`` above ``expected`` (``gap_end = heartbeat_end``). Stage 2
+  compares ``heartbeat_end`` with each value that ``expected`` can take in
+  stage 3, so stage 3 only selects a bit. While a held chain
   exists, ``gap_end`` follows its start. The timer counts only while the feed
   has a gap, nothing in flight and no front chain. A rise of ``expected``
   closes a gap it reaches (``decide_gap_filled``) or puts it back to WAIT with
@@ -234,8 +250,8 @@ routes" and "Gaps and recovery", made exact as follows.
 * Host commands. One command per feed waits, ``decide_regs_cmd_ready`` is low
   while that feed's command waits, and a NONE command is taken and ignored.
   ENABLE sets ``enabled`` and clears ``ended`` and leaves the chains.
-  DISABLE, SET_EXPECTED and LEARN free all three chains and clear the gap.
-  ``enabled`` is 0 after reset.
+  DISABLE, SET_EXPECTED and LEARN free all three chains and clear the gap and
+  ``heartbeat_end``. ``enabled`` is 0 after reset.
 
 Chain operations and output commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -399,3 +415,14 @@ readback.
      - Three feeds on both lines with loss, bad packets, heartbeats, skew,
        refusals and backpressure on the output and request ports. The store
        ends empty.
+   * - ``test_heartbeat_behind_front_chain``
+     - A heartbeat while a front chain waits behind a packet in flight opens
+       its gap when the chain is delivered, and the answer fills it.
+   * - ``test_heartbeat_behind_held_chain``
+     - A heartbeat above a held chain and a freed packet that is not
+       adjacent. The gap behind the held chain opens once it flows and is
+       filled.
+   * - ``test_route_before_previous_verdict``
+     - A line's route request two cycles before, one cycle before and in the
+       same cycle as the verdict of its cut packet, for the same and another
+       feed.

@@ -30,6 +30,8 @@ module gft_feed_decide_checker
     input logic [GFT_FEED_LINES-1:0] verdict_pending,
     input logic [GFT_FEED_LINES-1:0] stored_pending,
     input decide_route_rec_t [GFT_FEED_LINES-1:0] route_rec,
+    input decide_route_rec_t [GFT_FEED_LINES-1:0] route_next,
+    input logic [GFT_FEED_LINES-1:0] record_shift,
     input decide_store_rec_t [GFT_FEED_LINES-1:0] store_rec,
     input logic [$clog2(DECIDE_OUT_PUSH+1)-1:0] out_push_count,
     input logic [DECIDE_OUT_LEVEL_W-1:0] out_level,
@@ -74,9 +76,14 @@ module gft_feed_decide_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         store_decide_stored[line].valid |-> !stored_pending[line]);
 
+    // At most two route records per line, and the older one goes first
     a_record_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        record_valid && record_line == line |-> !route_rec[line].valid);
+        record_valid && record_line == line |-> !route_next[line].valid || record_shift[line]);
+
+    a_record_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        route_next[line].valid |-> route_rec[line].valid);
 
     // A stored pulse belongs to a STORE verdict of its line
     a_stored_known :
@@ -161,6 +168,8 @@ bind gft_feed_decide gft_feed_decide_checker u_gft_feed_decide_checker (
     .verdict_pending       (verdict_pending_q),
     .stored_pending        (stored_pending_q),
     .route_rec             (route_rec_q),
+    .route_next            (route_next_q),
+    .record_shift          (record_shift),
     .store_rec             (store_rec_q),
     .out_push_count        (out_push_count),
     .out_level             (out_level),

@@ -97,6 +97,7 @@ class Feed:
     gap: int = GAP_NONE
     gap_end: int = 0
     tries: int = 0
+    heartbeat_end: int = 0
 
 
 @dataclass
@@ -237,16 +238,13 @@ class RuleModel:
             return result
         if record.kind == HEARTBEAT:
             self.count("decide_heartbeat")
-            if record.seq > state.expected and state.held is None:
-                if state.gap != GAP_NONE:
-                    state.gap_end = max(state.gap_end, record.seq)
-                elif state.front is None and not state.in_flight:
-                    state.gap, state.gap_end, state.tries = GAP_WAIT, record.seq, 0
-                    self.count("decide_gap_open")
+            state.heartbeat_end = max(state.heartbeat_end, record.seq)
+            if record.seq > state.expected and state.held is None and state.gap != GAP_NONE:
+                state.gap_end = max(state.gap_end, record.seq)
         else:
             self.count("decide_session_end")
             state.ended = True
-            state.gap, state.tries = GAP_NONE, 0
+            state.gap, state.tries, state.heartbeat_end = GAP_NONE, 0, 0
             if state.front is not None and not state.in_flight:
                 result.out.append((OUT_CHAIN, record.feed, state.expected))
                 state.expected = state.claim_end = state.front.end
@@ -329,9 +327,11 @@ class RuleModel:
         state = self.feeds[feed]
         if state.held is not None and state.gap != GAP_NONE:
             state.gap_end = state.held.start
-        if (state.gap == GAP_NONE and state.held is not None and state.front is None
-                and not state.in_flight):
-            state.gap, state.gap_end, state.tries = GAP_WAIT, state.held.start, 0
+        # A heartbeat seen above expected is remembered until the feed gets there
+        if (state.gap == GAP_NONE and state.front is None and not state.in_flight
+                and (state.held is not None or state.heartbeat_end > state.expected)):
+            end = state.held.start if state.held is not None else state.heartbeat_end
+            state.gap, state.gap_end, state.tries = GAP_WAIT, end, 0
             self.count("decide_gap_open")
         if self.lost_pending[feed] and not state.in_flight and state.front is None:
             self.lost_pending[feed] = False
@@ -383,7 +383,7 @@ class RuleModel:
                 if chain is not None:
                     result.freed.append(chain)
             state.front = state.held = state.standby = None
-            state.gap, state.tries = GAP_NONE, 0
+            state.gap, state.tries, state.heartbeat_end = GAP_NONE, 0, 0
             if cmd == CMD_DISABLE:
                 state.enabled = False
             elif cmd == CMD_SET_EXPECTED:

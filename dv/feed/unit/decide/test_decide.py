@@ -674,3 +674,98 @@ async def test_chains_while_in_flight(dut):
     run.compare()
     assert bench.state(0)["ended"] == 1
     bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_heartbeat_behind_front_chain(dut):
+    """A heartbeat that comes while a front chain waits opens its gap once the chain is out."""
+    bench, run = await start(dut, gap_wait=100, request_wait=150)
+    await run.enable(0, 10)
+    cut = Packet(0, 10, 2)
+    assert await run.ask(0, cut) == CUT
+    assert await run.send(1, Packet(0, 10, 5)) == STORE
+    assert await run.send(1, Packet(0, 20, 0, kind=HEARTBEAT)) == DROP
+    assert bench.state(0)["front"] == 1
+    await run.end(0, cut)
+    await bench.settle()
+    assert bench.strategy.next[0] == 15
+    assert bench.state(0)["gap"] == GAP_WAIT
+    assert bench.state(0)["gap_end"] == 20
+
+    # The answer fills the gap the heartbeat showed
+    await run.timers(0, [100])
+    assert bench.requests == [(0, 15, 5, 0)]
+    assert await run.send(0, Packet(0, 15, 5, answer=True)) == CUT
+    await bench.settle()
+    run.compare()
+    assert bench.counts["decide_gap_filled"] == 1
+    assert bench.strategy.next[0] == 20
+    assert not bench.strategy.gaps[0]
+    bench.check_store_empty()
+
+
+@watchdog(60000)
+async def test_heartbeat_behind_held_chain(dut):
+    """A heartbeat above a held chain is kept, so the second gap behind the chain is asked for."""
+    bench, run = await start(dut, gap_wait=100, request_wait=150)
+    await run.enable(1, 39)
+    assert await run.send(1, Packet(1, 49, 1)) == STORE
+    assert await run.send(1, Packet(1, 57, 9)) == STORE
+    assert bench.counts["decide_not_adjacent"] == 1
+    assert await run.send(1, Packet(1, 66, 0, kind=HEARTBEAT)) == DROP
+    await run.timers(1, [100])
+    assert bench.requests == [(1, 39, 10, 0)]
+
+    # The first answer reaches the held chain, and the gap behind it opens
+    assert await run.send(1, Packet(1, 39, 10, answer=True)) == CUT
+    await bench.settle()
+    assert bench.strategy.next[1] == 50
+    assert bench.state(1)["gap"] == GAP_WAIT
+    assert bench.state(1)["gap_end"] == 66
+    await run.timers(1, [100])
+    assert bench.requests[-1] == (1, 50, 16, 0)
+    assert await run.send(0, Packet(1, 50, 16, answer=True)) == CUT
+    await bench.settle()
+    run.compare()
+    assert bench.counts["decide_gap_filled"] == 2
+    assert bench.strategy.next[1] == 66
+    assert not bench.strategy.gaps[1]
+    bench.check_store_empty()
+
+
+@watchdog(60000)
+async def test_route_before_previous_verdict(dut):
+    """A line asks for a route two cycles before, one cycle before or with the verdict of its cut
+    packet, for the same feed and for another one."""
+    bench, _ = await start(dut)
+    for feed in (0, 5):
+        bench.host(feed, CMD_ENABLE)
+        bench.host(feed, CMD_SET_EXPECTED, 1)
+    await bench.host_done()
+    sent = {0: 1, 5: 1}
+    for second_feed in (0, 5):
+        for offset in (2, 1, 0):
+            first = Packet(0, sent[0], 3)
+            sent[0] += 3
+            assert await bench.ask(0, first) == CUT
+            await bench.cycles(6)
+            second = Packet(second_feed, sent[second_feed], 2)
+            sent[second_feed] += 2
+
+            # The line's next header overtakes the verdict of the packet ahead
+            bench.line_busy[0] = False
+            asking = cocotb.start_soon(bench.ask(0, second))
+            await bench.cycles(offset)
+            ending = cocotb.start_soon(bench.end(0, first))
+            await ending
+            await asking
+            await bench.cycles(4)
+            await bench.end(0, second)
+            await bench.settle()
+            for feed in (0, 5):
+                assert bench.strategy.next[feed] == sent[feed], \
+                    f"feed {second_feed}, offset {offset}: feed {feed} at {bench.strategy.next[feed]}"
+            assert bench.state(0)["in_flight"] == 0
+    assert not bench.requests
+    assert not bench.strategy.gaps[0] and not bench.strategy.gaps[5]
+    bench.check_store_empty()
