@@ -1,0 +1,110 @@
+Feed handler known issues
+=========================
+
+This list holds every feed handler test that fails, every target that is
+missed, every feature that is not built and every weakness found by a probe or
+by reasoning, one row each with its reason. make test reads it the same way
+as the engine's list: a failing test named here in double backquotes is
+reported as a known failure and does not fail the run, and a listed test that
+passes is reported so that its row can be removed. make mutants reads it
+for the feed handler's surviving faults, named by their id.
+
+Failing tests and surviving faults
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - ``test_inorder.test_inorder_25g``
+     - The latency target is missed (see below). The test checks it and
+       fails on it. Every message is delivered once and in order.
+   * - ``test_targets.test_latency_25g``
+     - The same latency miss, measured over a mix of message sizes on all 8
+       feeds.
+
+Targets and checks not met or not run
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Latency at 25G, target 16 cycles
+     - A message's last transfer leaves 20 cycles after the gearbox block
+       that holds its last byte, and a packet's last message 19 cycles after
+       the block with the FCS's last byte (make test, test_inorder and
+       test_targets.test_latency_25g). The receive PCS and MAC take
+       about 5 cycles, the parser 2, the output unit 3 to 5, and the wait for
+       the route decision 4. With a decision answered in one cycle the same
+       bench measured 16 and 15. A second decision pipeline that took route
+       requests in the cycle they arrive and answered one cycle sooner gave
+       19 cycles, so two designs of the decision path missed the target.
+       Meeting it needs about four cycles out of the parser and output unit
+       as well, which has not been done.
+   * - Place and route, equivalence, gate-level test of the feed handler
+     - Not run. make pnr and make gate cover the engine only.
+       make synth-feed synthesizes and times the whole feed handler at
+       the slow corner.
+   * - Random initial state at the feed top level
+     - The feed top-level tests run from one random initial state (seed 1)
+       in make coverage, not three.
+   * - Store cell proof
+     - The store's cell ownership is checked at 8 cells only to 15 or 16
+       cycles after reset (make formal, the feed_store tasks), which
+       reaches the first grants and a bad-packet free but not a LINK, a FREE
+       or a chain read (covers show those from cycle 16 to 19). Induction did
+       not decide its step within 10 minutes with either solver, and PDR did
+       not converge. The simulation assertions of the same properties run in
+       every store test.
+   * - Per-feed delivery proof
+     - The proof that a feed's good delivered sequence numbers never go
+       backwards or skip without a gap marker is not written. The top-level
+       scoreboard checks the same rule in every test.
+   * - Random run, quota pressure and lost answers
+     - The 20,000-packet random run (test_random.test_random_25g) ended
+       with no store refusal and no gap marker, so it did not exercise a
+       refusal or a declared gap. Those are covered by the test_store,
+       test_requests and test_heartbeat modules.
+
+Features not built and weaknesses
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - A feed's last packet freed as not adjacent
+     - A stored packet that fits neither chain is freed and found again only
+       by a later packet or heartbeat. If it is the last packet of a feed and
+       no heartbeat follows, the stream stops before it with no gap marker.
+   * - Route answer at its limit
+     - The worst-case route answer comes exactly 12 cycles after the request
+       (an earlier event of the feed, the other line's request for the same
+       feed first, then a store grant), which the parser's delay FIFO of 16
+       words holds with one word to spare. The parser and decision checkers
+       assert both limits.
+   * - Heartbeats while learning
+     - A heartbeat that arrives while a feed learns its ``expected`` is
+       judged against the old value and can open a gap that the first good
+       packet then closes.
+   * - Host transmit head-of-line blocking
+     - Both lines share one host transmit port, so a frame for line B waits
+       behind a frame for line A while A's transmitter is stalled and its
+       FIFO is full.
+   * - Transmit start lane
+     - Request and host frames start in lane 0 only, so the gap after a
+       frame is 12 to 19 bytes, up to 4 bytes longer than lane-4 starts
+       would give.
+   * - Store writer queue
+     - Each store writer queues up to four RAM words. Back-to-back packets of
+       40 bytes on both lines at one word a cycle with no gap between them
+       would need more than the writers' slots give. Frames on a line always
+       have their headers and gap between payloads, so this cannot happen
+       behind the parser, and the FIFO checker asserts it.
