@@ -23,8 +23,9 @@ stream and the host ports.
      - Job
    * - Line driver
      - One per receive line. Frames wait in a queue with a due cycle and
-       leave back to back with the 12-byte minimum gap, starting in lane 0 or
-       4. Blocks are presented every cycle at 25G and on two cycles in five
+       leave in order of it, back to back with the 12-byte minimum gap,
+       starting in lane 0 or 4, so a server answer is not held behind
+       traffic queued for later. Blocks are presented every cycle at 25G and on two cycles in five
        at 10G, cut from a bit stream at an offset that follows the slips, so
        lock is found from any start. Per line it injects bad sync headers,
        bit errors, random blocks (loss of lock), local- or remote-fault
@@ -35,7 +36,12 @@ stream and the host ports.
      - One per transmit line. Takes the block after each request,
        descrambles and decodes it, checks the block-type sequence and passes
        it through the Clause 49 receive state machine and a MAC that checks
-       preamble and FCS. Counts the fault ordered sets sent.
+       preamble and FCS. Counts the fault ordered sets sent. The block's
+       scrambler state in reset cannot be seen at the port, and the
+       self-synchronizing descrambler needs one block of the real stream, so
+       after every reset the monitor skips blocks until the first clean
+       control block (idle or a fault ordered set). A line that sends none
+       within 16 blocks of the end of reset is an error.
    * - Exchange model
      - Eight feeds, each with its own session, groups and ports on both
        lines, sequence numbers from 1, and message contents that name feed
@@ -62,7 +68,11 @@ stream and the host ports.
    * - Reset helper
      - Resets the block in mid-traffic while the lines run on, checks that
        every output is idle in reset, and starts an access in the first
-       cycle after it.
+       cycle after it. At time zero it drives ``rst_n`` high for 1 ns and
+       then low, before the clock starts, so that every asynchronous reset
+       sees a falling edge. A reset that is low from time zero leaves the
+       flops X in the simulator. The in-reset checks start at the first clock
+       edge after ``rst_n`` falls.
 
 Reference model and scoreboard
 ------------------------------
@@ -86,11 +96,17 @@ the walk accepts the jump once after it.
 A gap marker may only cover messages of which no good copy reached the block
 from either line or the server well before the marker (2,000 cycles unless a
 test says otherwise), taken from what the line drivers sent and whether the
-line damaged it. Tests with quota pressure allow such gaps only when
-``DECIDE_NO_CELLS`` shows refusals. Every request frame is checked for its
+line damaged it. Two rules drop good copies on purpose: a store refusal
+(``DECIDE_NO_CELLS``) and a stored packet that fits no chain
+(``DECIDE_NOT_ADJACENT``). Such a message is asked for again and is declared
+lost if the server does not deliver it, so a random test accepts gap markers
+over messages that came good only while one of the two counters is non-zero.
+After ``DISABLE`` or a ``SET_EXPECTED`` that moves back, the messages the
+feed now wants came good before the command and only the server sends them
+again, so the arrival check is not applied there. Every request frame is checked for its
 addresses, ports, TTL 64, checksums, VLAN tag, a known session and a count
-from 1 to ``REQUEST_MAX``, and for not asking for a message that came good
-well before it. Latency is the cycle of a message's last transfer less the
+from 1 to ``REQUEST_MAX``, and, unless one of the two counters above is
+non-zero, for not asking for a message that came good well before it. Latency is the cycle of a message's last transfer less the
 presentation cycle of the block that holds its last byte, and for a packet's
 last message the block that holds the FCS's last byte.
 
@@ -122,19 +138,25 @@ on the gap timers.
        512 mix on both lines: no store refusal, gap or request (FD-02).
    * - ``test_fd03``
      - A loses [10,15) and [15,20) with [20,25) held and B 10 µs behind: no
-       request and a chain join. Both lines lose them and the server answers
-       with other boundaries: no gap marker (FD-03).
+       request and no gap marker. Chain joins are recorded, not required,
+       because a copy from B that arrives while the output is free is cut
+       through and the held chain then becomes the front chain without a
+       join. Both lines lose them and the server answers with other
+       boundaries: no gap marker (FD-03).
    * - ``test_fd04``
      - Copies of one feed from both lines at offsets 0 to 4 cycles, either
        line first: no duplicate, no cancel, no request (FD-04).
    * - ``test_fd05``
      - Request line A with loss of lock, or receiving remote fault, and loss
        on B: every request goes out on B and the gaps fill. A sends
-       remote-fault sets only for its local fault (FD-05).
+       remote-fault sets only for its local fault, counted from the start of
+       the fault because a line also sends them before its first lock after
+       reset (FD-05).
    * - ``test_chains``
      - Held packets above losses on A with a stray packet that fits no chain,
-       filled from B: a chain join and no request. Mixed losses on both lines
-       with B ahead.
+       filled from B: no request and no gap marker, with the chain joins
+       recorded. Mixed losses on both lines with B ahead, with the gap timers
+       shortened so that every gap is requested within the run.
    * - ``test_heartbeat``
      - A loss at a feed's tail shown only by heartbeats: requested and filled,
        or with a silent server a gap marker for exactly the lost range.
@@ -144,8 +166,10 @@ on the gap timers.
        ``GAP_LOST`` and the interrupt, ``REQUEST_MAX`` of 3 caps every
        request, and answers after the last try leave one gap marker.
    * - ``test_store``
-     - A quota of 8 cells refuses packets, declares the gap lost and raises
-       ``STORE_FULL``. Four feeds holding packets fill the store while a
+     - A quota of 8 cells refuses packets of 9 cells and raises
+       ``STORE_FULL``. A refusal while a heartbeat's gap is open declares
+       exactly that gap lost, and later refusals with no gap only drop their
+       packets, which the server then sends again. Four feeds holding packets fill the store while a
        fifth feed's gap is still filled through the reserve.
    * - ``test_session``
      - Packets of another session dropped and counted, ``SESSION_MISMATCH``
@@ -154,7 +178,11 @@ on the gap timers.
    * - ``test_commands``
      - ``DISABLE`` and ``ENABLE``, ``SET_EXPECTED`` forward and back, and
        ``LEARN`` in mid-traffic: the stream jumps once where the command
-       says, and the feed ends at the exchange's next sequence number.
+       says, and the feed ends at the exchange's next sequence number with
+       no command pending and not learning. The state after ``DISABLE`` is
+       read once ``COMMAND_PENDING`` has cleared, since ``BUSY`` clears when
+       the command is taken and not when it is applied. A ``LEARN`` may land
+       on the next due message, so its jump is accepted and not required.
    * - ``test_malformed``
      - A good packet on both lines whose last block runs past the payload,
        whose last block is missing, or with bytes after its last block: the
@@ -174,6 +202,13 @@ on the gap timers.
      - Reset in mid-traffic, outputs idle in reset, an ID read started in the
        first cycle after it, a write right after it, reset values of the feed
        state, and a clean restart.
+   * - ``test_rm_cases``
+     - The route model's counterexamples RM-1 to RM-4, with each copy placed
+       on its line by cycle: a held packet reached by ``expected`` with no
+       front chain (and a server answer over it), a stored packet continuing
+       the front chain above ``expected``, a copy above ``expected`` that ends
+       good while the answer covering it is cut through and ends bad, and a
+       cancelled cut-through copy followed by a stored copy of its range.
    * - ``test_backpressure``
      - Random and fixed ``tready`` patterns with losses on A.
    * - ``test_targets``
@@ -185,6 +220,11 @@ on the gap timers.
        feed quota of 40 cells and random ``tready``: the stream equals the
        exchange's with gap markers only where no copy came, and the store
        ends empty.
+
+Each test that measures a target prints one line for it that starts with
+``target`` and names the target and the test, followed by its figures (for
+the latency, the worst message and packet-end latency in cycles and the
+number of messages measured).
 
 Cover points
 ------------
@@ -221,3 +261,6 @@ Cover points
      - ``test_backpressure``, ``test_random``
    * - Route requests for one feed 0 to 4 cycles apart
      - ``test_fd04``
+   * - Held chain made the front chain, copy freed inside the range in
+       flight, front chain extended above ``expected``
+     - ``test_rm_cases``

@@ -26,7 +26,8 @@ async def run_command(dut, speed_25g, kind):
     exchange = bench.exchange
     if kind == "disable":
         await bench.command(FEED, regs.CMD_DISABLE)
-        state, _ = await bench.feed_state(FEED)
+        # BUSY clears when the command is taken; it is applied once the feed's packet in flight ends.
+        state = await bench.poll(regs.feed_register("STATE", FEED), regs.STATE_COMMAND_PENDING, 0)
         expect(bench, not state & regs.STATE_ENABLED, f"FEED_STATE {state:#x} after DISABLE")
         await traffic_until(bench, 0.6)
         await bench.command(FEED, regs.CMD_ENABLE)
@@ -43,9 +44,16 @@ async def run_command(dut, speed_25g, kind):
     elif kind == "learn":
         board.jump(FEED, None)
         await bench.command(FEED, regs.CMD_LEARN)
-    summary, counters = await finish(bench, board, feeds=(FEED, 3), strict_requests=kind == "forward")
+    # After DISABLE or a move back, the messages the feed now wants came good earlier and only the server
+    # sends them again, so the arrival check of gap markers does not apply.
+    summary, counters = await finish(bench, board, feeds=(FEED, 3), strict_requests=kind == "forward",
+                                     gap_slack=2000 if kind in ("forward", "learn") else 10**9)
     expect(bench, summary["gap_markers"] == 0, f"{summary['gap_markers']} gap markers")
-    expect(bench, not board.jumps[FEED], f"feed {FEED} never moved to the commanded sequence number")
+    if kind in ("forward", "back"):
+        expect(bench, not board.jumps_left[FEED], f"feed {FEED} never moved to the commanded sequence number")
+    state, _ = await bench.feed_state(FEED)
+    expect(bench, state & (regs.STATE_COMMAND_PENDING | regs.STATE_LEARNING) == 0,
+           f"FEED_STATE {state:#x} at the end")
     _, expected = await bench.feed_state(FEED)
     expect(bench, expected == exchange.feeds[FEED].next_seq,
            f"FEED_EXPECTED {expected}, exchange at {exchange.feeds[FEED].next_seq}")

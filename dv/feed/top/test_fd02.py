@@ -3,7 +3,7 @@
 import cocotb
 
 from env import mold
-from env.scenario import close_feeds, expect, finish, publish_mix, setup
+from env.scenario import close_feeds, expect, finish, publish_mix, report_target, setup
 
 
 def packet_sizes(size):
@@ -25,6 +25,10 @@ async def run_rate(dut, sizes, name, packets=48):
     expect(bench, not bench.requests, f"{len(bench.requests)} requests")
     expect(bench, counters["DECIDE_NO_CELLS"] == 0, f"DECIDE_NO_CELLS {counters['DECIDE_NO_CELLS']}")
     bench.record(messages=summary["messages"], stored=counters["DECIDE_STORE"], cut=counters["DECIDE_CUT"])
+    report_target(bench, "throughput", f"{summary['messages']} messages in {counters['DECIDE_CUT']} packets cut "
+                                       f"through, {counters['DECIDE_STORE']} copies stored, "
+                                       f"{summary['gap_markers']} gap markers, {len(bench.requests)} requests, "
+                                       f"{counters['DECIDE_NO_CELLS']} refused")
     bench.finish()
 
 

@@ -32,7 +32,9 @@ async def run_late_b(dut, speed_25g):
     summary, counters = await finish(bench, board)
     expect(bench, not bench.requests, f"{len(bench.requests)} requests although B delivered everything")
     expect(bench, summary["gap_markers"] == 0, f"{summary['gap_markers']} gap markers")
-    expect(bench, counters["DECIDE_CHAIN_JOIN"] >= 1, "the front chain never joined the held chain")
+    # B's copies are cut through when the output is free as they arrive, and the held chain then becomes
+    # the front chain without a join, so the join is recorded and not required.
+    bench.record(joins=counters["DECIDE_CHAIN_JOIN"])
     bench.finish()
 
 

@@ -10,6 +10,7 @@ async def run_fault(dut, speed_25g, kind):
     bench, board = await setup(dut, f"fd05_{kind}", speed_25g, skew_us=1.0,
                                bring_up=dict(tick_period=FAST_TICK, gap_wait=5, request_wait=60, request_line=0))
     line_a = bench.drivers[0]
+    sets_before = bench.monitors[0].fault_sets["remote"]
     if kind == "local":
         line_a.garbage = 10**9
     else:
@@ -25,12 +26,14 @@ async def run_fault(dut, speed_25g, kind):
     on_a = [request for request in bench.requests if request["line"] == 0]
     expect(bench, not on_a, f"{len(on_a)} requests went out on the faulted line A")
     expect(bench, summary["gap_markers"] == 0, f"{summary['gap_markers']} gap markers")
-    sets = bench.monitors[0].fault_sets
+    # The line also sends remote fault before its first lock after reset, so only sets sent since the
+    # fault began count.
+    sent = bench.monitors[0].fault_sets["remote"] - sets_before
     if kind == "local":
-        expect(bench, sets["remote"] > 100, f"line A sent {sets['remote']} remote-fault sets during its local fault")
+        expect(bench, sent > 100, f"line A sent {sent} remote-fault sets during its local fault")
     else:
-        expect(bench, sets["remote"] == 0, "line A sent remote-fault sets for a received remote fault")
-    bench.record(requests=len(bench.requests), remote_fault_sets=sets["remote"])
+        expect(bench, sent == 0, f"line A sent {sent} remote-fault sets for a received remote fault")
+    bench.record(requests=len(bench.requests), remote_fault_sets=sent)
     line_a.garbage = 0
     line_a.fault = None
     bench.finish()

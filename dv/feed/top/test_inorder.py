@@ -2,7 +2,7 @@
 
 import cocotb
 
-from env.scenario import close_feeds, expect, finish, publish_mix, setup
+from env.scenario import close_feeds, expect, finish, publish_mix, report_target, setup
 
 
 async def run_inorder(dut, speed_25g):
@@ -17,6 +17,9 @@ async def run_inorder(dut, speed_25g):
     expect(bench, counters["DECIDE_CUT"] >= 120, f"only {counters['DECIDE_CUT']} packets cut through")
     measured, message_worst, packet_worst = board.latency()
     bench.record(latency_messages=measured, message_latency_worst=message_worst, packet_latency_worst=packet_worst)
+    report_target(bench, "latency", f"worst message {message_worst} cycles, worst packet end {packet_worst} cycles, "
+                                    f"over {measured} messages, "
+                                    f"worst message before a packet's last {board.inner_latency_worst} cycles")
     if speed_25g:
         expect(bench, message_worst <= 16, f"message latency {message_worst} cycles, target 16")
         expect(bench, packet_worst <= 16, f"packet-end latency {packet_worst} cycles, target 16")

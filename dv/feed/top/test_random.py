@@ -4,7 +4,7 @@ import os
 
 import cocotb
 
-from env.scenario import FAST_TICK, close_feeds, expect, finish, publish_mix, setup
+from env.scenario import FAST_TICK, close_feeds, expect, finish, publish_mix, report_target, setup
 
 
 def packets_per_line():
@@ -30,10 +30,11 @@ async def run_random(dut, speed_25g, seed, share=1.0):
     close_feeds(bench)
     summary, counters = await finish(bench, board, allow_refused_gaps=True, gap_slack=4000)
     per_line = [sum(1 for record in driver.sent if record.source == "feed") for driver in bench.drivers]
-    bench.log.info("random run: %s packets per line, %d messages, %d gap markers over %d messages, %d cancelled, "
-                   "%d requests, %d answers, %d cycles", per_line, summary["messages"], summary["gap_markers"],
-                   summary["gap_messages"], summary["cancelled_packets"], summary["requests"],
-                   summary["answers"], bench.cycle)
+    report_target(bench, "random run", f"{per_line[0]} and {per_line[1]} packets on lines A and B, "
+                                       f"{summary['messages']} messages, {summary['gap_markers']} gap markers over "
+                                       f"{summary['gap_messages']} messages, {summary['cancelled_packets']} packets "
+                                       f"cancelled, {summary['requests']} requests, {summary['answers']} answers, "
+                                       f"{counters['DECIDE_NO_CELLS']} store refusals, {bench.cycle} cycles")
     bench.record(packets_per_line=per_line)
     expect(bench, min(per_line) >= packets * 0.9, f"only {per_line} packets sent per line")
     bench.finish()

@@ -7,6 +7,12 @@ from env.scenario import FAST_TICK, close_feeds, expect, finish, setup
 
 
 async def run_quota(dut, speed_25g):
+    """Packets of 9 cells against a quota of 8: refused, and a gap open at the refusal is declared lost.
+
+    Packet 1 is lost on both lines and a heartbeat opens the gap before packet 2 arrives, so packet 2's
+    refusal declares [packet 1] lost. Later refusals find no gap and only drop their packets, which the
+    closing heartbeat's gap then recovers from the server.
+    """
     bench, board = await setup(dut, "store_quota", speed_25g,
                                bring_up=dict(tick_period=FAST_TICK, gap_wait=100, request_wait=100, quota=8))
     await bench.write(regs.IRQ_MASK, regs.IRQ_STORE_FULL)
@@ -14,13 +20,17 @@ async def run_quota(dut, speed_25g):
     exchange = bench.exchange
     publish = bench.publisher.publish
     publish(exchange.packet(0, [200] * 5), fates=("good", "good"))
-    publish(exchange.packet(0, [200] * 5), fates=("lost", "lost"))
+    lost = exchange.packet(0, [200] * 5)
+    publish(lost, fates=("lost", "lost"))
+    publish(exchange.heartbeat(0), fates=("good", "good"))
+    bench.publisher.wait(200)
     for _ in range(8):
         publish(exchange.packet(0, [200] * 5), fates=("good", "good"))
     close_feeds(bench, feeds=[0])
     summary, counters = await finish(bench, board, feeds=[0], allow_refused_gaps=True)
     expect(bench, counters["DECIDE_NO_CELLS"] >= 1, "the quota of 8 cells refused nothing")
-    expect(bench, summary["gap_markers"] >= 1, "no gap declared lost at the quota")
+    expect(bench, [marker[:2] for marker in board.gaps.get(0, [])] == [(lost.seq, 5)],
+           f"gap markers {board.gaps.get(0)}, only [{lost.seq}, {lost.last}) declared lost at the refusal")
     status = await bench.read(regs.IRQ_STATUS)
     expect(bench, status & regs.IRQ_STORE_FULL, f"IRQ_STATUS {status:#x} without STORE_FULL")
     bench.finish()

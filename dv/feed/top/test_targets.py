@@ -3,7 +3,7 @@
 import cocotb
 
 from env import mold
-from env.scenario import close_feeds, expect, finish, publish_mix, setup
+from env.scenario import close_feeds, expect, finish, publish_mix, report_target, setup
 
 
 @cocotb.test()
@@ -15,8 +15,9 @@ async def test_latency_25g(dut):
     summary, counters = await finish(bench, board)
     measured, message_worst, packet_worst = board.latency()
     bench.record(messages_measured=measured, message_latency_worst=message_worst, packet_latency_worst=packet_worst)
-    bench.log.info("latency target: message %d cycles (target 16), packet end %d cycles (target 16), %d messages",
-                   message_worst, packet_worst, measured)
+    report_target(bench, "latency", f"worst message {message_worst} cycles, worst packet end {packet_worst} cycles "
+                                    f"(target 16 each), over {measured} messages, "
+                                    f"worst message before a packet's last {board.inner_latency_worst} cycles")
     expect(bench, measured >= summary["messages"] * 0.9, f"latency measured on {measured} messages only")
     expect(bench, message_worst <= 16, f"message latency {message_worst} cycles, target 16")
     expect(bench, packet_worst <= 16, f"packet-end latency {packet_worst} cycles, target 16")
@@ -39,8 +40,11 @@ async def test_throughput_25g(dut):
     wire = sum(len(record.frame) + 24 for record in bench.drivers[0].sent)
     bench.record(messages=summary["messages"], line_bytes=wire, stored=counters["DECIDE_STORE"],
                  no_cells=counters["DECIDE_NO_CELLS"], requests=len(bench.requests))
-    bench.log.info("throughput target: %d messages at line rate, %d gap markers, %d requests, %d refused",
-                   summary["messages"], summary["gap_markers"], len(bench.requests), counters["DECIDE_NO_CELLS"])
+    report_target(bench, "throughput", f"{summary['messages']} messages in {counters['DECIDE_CUT']} packets cut "
+                                       f"through, {counters['DECIDE_STORE']} copies stored, "
+                                       f"{counters['DECIDE_DUPLICATE']} dropped as duplicates, "
+                                       f"{summary['gap_markers']} gap markers, {len(bench.requests)} requests, "
+                                       f"{counters['DECIDE_NO_CELLS']} refused")
     expect(bench, summary["gap_markers"] == 0, f"{summary['gap_markers']} gap markers")
     expect(bench, not bench.requests, f"{len(bench.requests)} requests")
     expect(bench, counters["DECIDE_NO_CELLS"] == 0, f"DECIDE_NO_CELLS {counters['DECIDE_NO_CELLS']}")
@@ -55,8 +59,9 @@ async def test_skew_25g(dut):
     close_feeds(bench)
     summary, counters = await finish(bench, board)
     lost_on_a = sum(1 for packet, sent in bench.publisher.records if sent[0] is None and sent[1] is not None)
-    bench.log.info("skew target: %d packets lost on A, %d requests, %d gap markers, %d stored",
-                   lost_on_a, len(bench.requests), summary["gap_markers"], counters["DECIDE_STORE"])
+    report_target(bench, "skew", f"{lost_on_a} packets lost on A, {len(bench.requests)} requests, "
+                                 f"{summary['gap_markers']} gap markers, {counters['DECIDE_STORE']} copies stored, "
+                                 f"{counters['DECIDE_CHAIN_JOIN']} chain joins")
     bench.record(lost_on_a=lost_on_a, requests=len(bench.requests), stored=counters["DECIDE_STORE"])
     expect(bench, lost_on_a > 0, "no packet was lost on A")
     expect(bench, not bench.requests, f"{len(bench.requests)} requests with B 10 us behind")

@@ -2,6 +2,7 @@
 
 import array
 import collections
+import heapq
 from dataclasses import dataclass, field
 
 from top.env import pcs
@@ -13,7 +14,12 @@ TEN_G_PATTERN = (1, 0, 1, 0, 0)
 GAP_CHARS = 12
 PREAMBLE_CHARS = 8
 FAULT_CODES = {"local": 1, "remote": 2}
+ACQUIRE_BLOCKS = 16
 IDLE = (pcs.XG_IDLE, True)
+IDLE_CHARS = [pcs.XG_IDLE] * 8
+IDLE_CODE = pcs.encode(IDLE_CHARS, 0xFF)
+BLOCK_MASK = (1 << 66) - 1
+CONTROL_COLUMNS = {}                 # decoded idle and ordered-set blocks, which repeat
 
 
 def ten_g_slot(cycle, phase):
@@ -75,14 +81,16 @@ class LineDriver:
         self.bits = 0
         self.nbits = 0
         self.offset = offset
-        self.queue = collections.deque()
+        self.queue = []                      # heap of (due, order, Sent)
+        self.queued = 0
         self.columns = collections.deque()   # (chars, ctrl, owner, last of frame)
         self.partial = []                    # characters of the column being filled
         self.partial_owners = []
         self.gap = GAP_CHARS
         self.sent = []
         self.encoded = 0                     # encoded blocks so far
-        self.pending_owners = collections.deque()  # (encoded index, owner or None) in the bit buffer
+        self.pending_owners = collections.deque()  # (end bit in the stream, owners) of encoded blocks
+        self.consumed = 0                    # bits of the stream presented or slipped
         self.presented = 0
         self.slips = 0
         self.follow_slips = True
@@ -99,7 +107,10 @@ class LineDriver:
     def send(self, frame, due=0, packet=None, source="feed", fate="good", vlan=None, error_at=None):
         """Queue a frame (no FCS). fate: good, fcs, truncate (shortened with a good FCS) or abort."""
         record = Sent(self.line, frame, packet, source, fate, vlan, due, error_at=error_at)
-        self.queue.append(record)
+        # Frames leave in order of their due cycle, so a server answer is not held behind traffic queued
+        # for later. Frames due in the same cycle keep their order.
+        heapq.heappush(self.queue, (due, self.queued, record))
+        self.queued += 1
         return record
 
     def busy(self):
@@ -128,6 +139,24 @@ class LineDriver:
             self.partial = []
             self.partial_owners = []
 
+    def _extend(self, items, owner):
+        """_append for many characters, with whole columns built at once."""
+        position = 0
+        total = len(items)
+        while position < total and self.partial:
+            self._append(items[position], owner)
+            position += 1
+        while total - position >= 8:
+            chunk = items[position:position + 8]
+            ctrl = 0
+            for index, (_, is_ctrl) in enumerate(chunk):
+                if is_ctrl:
+                    ctrl |= 1 << index
+            self.columns.append(([char for char, _ in chunk], ctrl, (owner,)))
+            position += 8
+        for item in items[position:]:
+            self._append(item, owner)
+
     def _start_frame(self, record, cycle):
         while self.gap < GAP_CHARS or len(self.partial) not in (0, 4):
             self._append(IDLE)
@@ -144,8 +173,7 @@ class LineDriver:
         else:
             chars.append((pcs.XG_TERM, True))
         record.columns = (record.start_lane + len(chars) + 7) // 8
-        for char in chars:
-            self._append(char, record)
+        self._extend(chars, record)
         self.gap = 1
         self.in_flight += 1
         self.sent.append(record)
@@ -163,13 +191,16 @@ class LineDriver:
                 self.columns.append((chars, 0xF1, ()))
                 self.gap = GAP_CHARS
                 if self.fault_drops_frames:
-                    while self.queue and self.queue[0].due <= cycle:
-                        record = self.queue.popleft()
+                    while self.queue and self.queue[0][0] <= cycle:
+                        record = heapq.heappop(self.queue)[2]
                         record.fate = "lost"
                         self.sent.append(record)
                 continue
-            if self.queue and self.queue[0].due <= cycle:
-                self._start_frame(self.queue.popleft(), cycle)
+            if self.queue and self.queue[0][0] <= cycle:
+                self._start_frame(heapq.heappop(self.queue)[2], cycle)
+            elif not self.partial:
+                self.columns.append((IDLE_CHARS, 0xFF, ()))
+                self.gap += 8
             else:
                 self._append(IDLE)
                 self.gap += 1
@@ -184,19 +215,24 @@ class LineDriver:
             return None
         while self.nbits < 66 + self.offset:
             self._refill(cycle)
-            chars, ctrl, owner = self.columns.popleft()
-            sync, payload = pcs.encode(chars, ctrl)
+            chars, ctrl, owners = self.columns.popleft()
+            if ctrl == 0:
+                sync, payload = pcs.SYNC_DATA, int.from_bytes(bytes(chars), "little")
+            elif ctrl == 0xFF and chars == IDLE_CHARS:
+                sync, payload = IDLE_CODE
+            else:
+                sync, payload = pcs.encode(chars, ctrl)
             payload = self.scrambler.scramble(payload)
-            self.bits |= pcs.pack_block(sync, payload) << self.nbits
+            self.bits |= (payload << 2 | sync) << self.nbits
             self.nbits += 66
-            self.pending_owners.append((self.nbits, owner))
+            if owners:
+                self.pending_owners.append((self.consumed + self.nbits, owners))
         if self.offset:
             self.bits >>= self.offset
             self.nbits -= self.offset
-            self.pending_owners = collections.deque((end - self.offset, owners)
-                                                    for end, owners in self.pending_owners)
+            self.consumed += self.offset
             self.offset = 0
-        block = self.bits & ((1 << 66) - 1)
+        block = self.bits & BLOCK_MASK
         self.bits >>= 66
         self.nbits -= 66
         hit = False
@@ -212,9 +248,13 @@ class LineDriver:
             self.bit_errors -= 1
             block ^= 1 << self.rng.randrange(2, 66)
             hit = True
-        # Every encoded block whose last bit is now out has been presented.
-        while self.pending_owners and self.pending_owners[0][0] <= 66:
-            _, owners = self.pending_owners.popleft()
+
+        # Every encoded block whose last bit is now out has been presented. Ends are counted in
+        # bits from the start of the stream.
+        limit = self.consumed + 66
+        pending = self.pending_owners
+        while pending and pending[0][0] <= limit:
+            _, owners = pending.popleft()
             for owner in owners:
                 owner.block_cycles.append(cycle)
                 if hit:
@@ -224,13 +264,14 @@ class LineDriver:
                     self.in_flight -= 1
                     for callback in self.on_end:
                         callback(owner, cycle)
+
         # Blocks still in the buffer that got part of a hit block
         if hit:
-            for end, owners in self.pending_owners:
-                if end - 66 < 66:
+            for end, owners in pending:
+                if end - limit < 66:
                     for owner in owners:
                         owner.hit = True
-        self.pending_owners = collections.deque((end - 66, owners) for end, owners in self.pending_owners)
+        self.consumed = limit
         self.presented += 1
         return block
 
@@ -252,7 +293,9 @@ class LineMonitor:
         self.receiver = pcs.ReceiveStateMachine()
         self.mac = MacReceiver()
         self.blocks = 0
-        self.warmup = 2
+        self.holding = True        # in reset: blocks are not decoded
+        self.acquiring = False     # after reset: waiting for the first idle block that descrambles
+        self.acquire_left = 0
         self.frames = []           # (cycle, status, frame without FCS)
         self.fault_sets = collections.Counter()
         self.last_fault_cycle = {}
@@ -268,16 +311,44 @@ class LineMonitor:
         self.checker.after_error = False
         self.receiver.reset()
         self.mac.current = None
-        self.warmup = self.blocks + 2
+        self.holding = True
+        self.acquiring = False
+
+    def release(self):
+        self.holding = False
+        self.acquiring = True
+        self.acquire_left = ACQUIRE_BLOCKS
 
     def take(self, block, cycle):
         sync, payload = pcs.unpack_block(block)
         payload = self.descrambler.descramble(payload)
         index = self.blocks
         self.blocks += 1
-        if index < self.warmup:
+        if self.holding:
             return
-        column = pcs.decode(sync, payload)
+        if sync == pcs.SYNC_DATA:
+            column = pcs.Column("D", list(payload.to_bytes(8, "little")), 0)
+        else:
+            column = CONTROL_COLUMNS.get((sync, payload))
+            if column is None:
+                column = pcs.decode(sync, payload)
+                if column.kind == "C":
+                    CONTROL_COLUMNS[(sync, payload)] = column
+
+        # The block's scrambler state is unknown in reset and for the few blocks that its output
+        # register holds afterwards, and the descrambler needs one block of the real stream. We skip
+        # blocks until the first clean control block (idle or a fault ordered set), which is all the
+        # line sends before INIT_DONE.
+        if self.acquiring:
+            if column.kind == "C":
+                self.acquiring = False
+            else:
+                self.acquire_left -= 1
+                if not self.acquire_left:
+                    self.acquiring = False
+                    self.errors.append((cycle, f"line {self.line} transmit: no clean control block within "
+                                               f"{ACQUIRE_BLOCKS} blocks after reset"))
+                return
         if column.fault:
             self.fault_sets[column.fault] += 1
             self.last_fault_cycle[column.fault] = cycle

@@ -214,7 +214,7 @@ def walk(items, feeds, errors, jumps=None, end_open=False):
         if next_seq[feed.index] < last and not end_open:
             errors.append((None, f"feed {feed.index}: stream stops at {next_seq[feed.index]}, the exchange sent up "
                                  f"to {last - 1}"))
-    return delivered, gaps, ends, next_seq
+    return delivered, gaps, ends, next_seq, jumps
 
 
 def good_arrivals(records):

@@ -62,14 +62,22 @@ async def finish(bench, board, feeds=range(8), quiet=None, store_empty=True, all
     if quiet is None:
         quiet = recovery_cycles(bench) if bench.tick_period < regs.TICK_PERIOD_RESET else 3000
     await bench.drain(quiet=quiet)
-    summary = board.check(feeds=feeds, gap_slack=gap_slack, allow_refused_gaps=allow_refused_gaps,
-                          end_open=end_open, strict_requests=strict_requests)
     counters = await bench.counters()
+    # A good copy refused by the store or freed as not adjacent is asked for again, so a request for a
+    # message that came good is only wrong while neither happened.
+    dropped_good = counters["DECIDE_NO_CELLS"] + counters["DECIDE_NOT_ADJACENT"]
+    summary = board.check(feeds=feeds, gap_slack=gap_slack, allow_refused_gaps=allow_refused_gaps,
+                          end_open=end_open, strict_requests=strict_requests and not dropped_good)
     summary["counters"] = {name: value for name, value in counters.items() if value}
+    summary["feed_state"] = {}
+    for feed in feeds:
+        state, expected = await bench.feed_state(feed)
+        summary["feed_state"][feed] = (hex(state), expected)
     if store_empty:
         await bench.store_empty()
-    if allow_refused_gaps and summary["gap_over_delivered"] and not counters["DECIDE_NO_CELLS"]:
-        bench.error(f"{summary['gap_over_delivered']} gapped messages came good and the store refused nothing")
+    if allow_refused_gaps and summary["gap_over_delivered"] and not dropped_good:
+        bench.error(f"{summary['gap_over_delivered']} gapped messages came good, and the store neither refused "
+                    f"nor freed a good copy")
     bench.record(summary=summary, cycles=bench.cycle)
     return summary, counters
 
@@ -81,3 +89,8 @@ def expect(bench, condition, text):
 
 async def irq_status(bench):
     return await bench.read(regs.IRQ_STATUS)
+
+
+def report_target(bench, name, text):
+    """One line per measured target, in the form the README quotes."""
+    bench.log.info("target %s, %s: %s", name, bench.name, text)

@@ -38,7 +38,7 @@ class Scoreboard:
         if self.assembler.open_packet is not None:
             errors.append((None, f"the stream ends inside packet {self.assembler.open_packet.index}"))
         items = [item for item in self.assembler.kept() if item.feed in records]
-        delivered, gaps, ends, next_seq = walk(items, records, errors, self.jumps, end_open)
+        delivered, gaps, ends, next_seq, self.jumps_left = walk(items, records, errors, self.jumps, end_open)
 
         # A gap may only cover messages that no good copy brought in time.
         arrivals = good_arrivals(self.records())
@@ -119,7 +119,7 @@ class Scoreboard:
                 last = offset == len(ends) - 1
                 copies[(record.packet.feed, record.packet.seq + offset)].append(
                     (block_cycle, record.end_cycle if last else None))
-        message_worst = packet_worst = 0
+        message_worst = packet_worst = inner_worst = 0
         measured = 0
         for item in self.assembler.kept():
             if item.kind != KIND_MESSAGE:
@@ -133,4 +133,8 @@ class Scoreboard:
             message_worst = max(message_worst, item.cycle - block_cycle)
             if fcs_cycle is not None:
                 packet_worst = max(packet_worst, item.cycle - fcs_cycle)
+            else:
+                inner_worst = max(inner_worst, item.cycle - block_cycle)
+        # Messages other than a packet's last do not wait for the verdict
+        self.inner_latency_worst = inner_worst
         return measured, message_worst, packet_worst

@@ -6,7 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, Timer
 
 from top.env import pcs
 
@@ -30,6 +30,16 @@ class CheckError(AssertionError):
 
 def build_dir():
     return os.environ.get("GFT_BUILD_DIR", os.getcwd())
+
+
+def read_int(handle):
+    """The value of a signal as an integer, raising on X or Z."""
+    # The public getter builds a LogicArray on every read, which costs more than the design's own
+    # cycle, so the per-cycle reads take the binary string and fall back to it only for X or Z.
+    try:
+        return int(handle._handle.get_signal_val_binstr(), 2)
+    except ValueError:
+        return int(handle.value)
 
 
 def us(cycles):
@@ -58,6 +68,7 @@ class FeedBench:
         self.cycle = 0
         self.errors = []
         self.in_reset = True
+        self.reset_checks = True
         self.results = {"test": name, "speed": "25G" if speed_25g else "10G", "seed": seed}
 
         self.exchange = ex.Exchange(random.Random(seed * 7 + 1), vlan=vlan)
@@ -112,9 +123,10 @@ class FeedBench:
     # clock, reset and the cycle loop
     async def start(self, cycles_in_reset=8):
         dut = self.dut
-        self.clock = Clock(dut.clk, CLOCK_PS, unit="ps")
-        self.clock_task = cocotb.start_soon(self.clock.start())
-        dut.rst_n.value = 0
+        # Take rst_n high and then low before the clock starts, so that every asynchronous reset sees a
+        # falling edge. A reset that is low from time zero leaves the flops X in the simulator.
+        dut.clk.value = 0
+        dut.rst_n.value = 1
         dut.cfg_speed_25g.value = int(self.speed_25g)
         for name in ("gbx_feed_rx_valid", "gbx_feed_tx_request", "stg_feed_tready", "host_feed_rx_tready",
                      "host_feed_tx_tvalid", "host_feed_tx_tdata", "host_feed_tx_tkeep", "host_feed_tx_tlast",
@@ -125,11 +137,18 @@ class FeedBench:
                      "host_feed_rready", "host_feed_awaddr", "host_feed_araddr", "host_feed_wdata"):
             getattr(dut, name).value = 0
         dut.host_feed_wstrb.value = 0xF
+        await Timer(1, "ns")
+        dut.rst_n.value = 0
+        await Timer(1, "ns")
+        self.clock = Clock(dut.clk, CLOCK_PS, unit="ps", impl="gpi")
+        self.clock_task = cocotb.start_soon(self.clock.start())
         self.loop_task = cocotb.start_soon(self._loop())
         await self.cycles(cycles_in_reset)
         self.check_reset_outputs()
         self.dut.rst_n.value = 1
         self.in_reset = False
+        for monitor in self.monitors:
+            monitor.release()
         await self.cycles(1)
 
     async def cycles(self, count):
@@ -157,41 +176,41 @@ class FeedBench:
 
     def _sample(self, cycle):
         h = self.h
-        if self.in_reset:
+        if self.in_reset and self.reset_checks:
             self.check_reset_outputs(quiet=True)
         # transmit lines
         if self.request_prev[0] or self.request_prev[1]:
-            blocks = int(h["feed_gbx_tx_block"].value)
+            blocks = read_int(h["feed_gbx_tx_block"])
             for line in range(LINES):
                 if self.request_prev[line]:
                     self.monitors[line].take((blocks >> (66 * line)) & BLOCK_MASK, cycle)
         if not self.in_reset:
-            slips = int(h["feed_gbx_rx_slip"].value)
+            slips = read_int(h["feed_gbx_rx_slip"])
             if slips:
                 for line in range(LINES):
                     if slips >> line & 1:
                         self.drivers[line].slip()
             # message stream
-            self.stream.sample(cycle, int(h["feed_stg_tvalid"].value), self.last_drive.get("stg_feed_tready", 0),
+            self.stream.sample(cycle, read_int(h["feed_stg_tvalid"]), self.last_drive.get("stg_feed_tready", 0),
                                self._stream_word)
-            self.host_rx.sample(cycle, int(h["feed_host_rx_tvalid"].value),
+            self.host_rx.sample(cycle, read_int(h["feed_host_rx_tvalid"]),
                                 self.last_drive.get("host_feed_rx_tready", 0), self._host_word)
-            if self.last_drive.get("host_feed_tx_tvalid") and int(h["feed_host_tx_tready"].value):
+            if self.last_drive.get("host_feed_tx_tvalid") and read_int(h["feed_host_tx_tready"]):
                 self.host_tx.taken()
-            irq = int(h["feed_host_irq"].value)
+            irq = read_int(h["feed_host_irq"])
             if irq and not self.irq_level:
                 self.irq_rises += 1
             self.irq_level = irq
 
     def _stream_word(self):
         h = self.h
-        return (int(h["feed_stg_tdata"].value), int(h["feed_stg_tkeep"].value), int(h["feed_stg_tlast"].value),
-                int(h["feed_stg_tuser"].value))
+        return (read_int(h["feed_stg_tdata"]), read_int(h["feed_stg_tkeep"]), read_int(h["feed_stg_tlast"]),
+                read_int(h["feed_stg_tuser"]))
 
     def _host_word(self):
         h = self.h
-        return (int(h["feed_host_rx_tdata"].value), int(h["feed_host_rx_tkeep"].value),
-                int(h["feed_host_rx_tlast"].value), int(h["feed_host_rx_tuser"].value))
+        return (read_int(h["feed_host_rx_tdata"]), read_int(h["feed_host_rx_tkeep"]),
+                read_int(h["feed_host_rx_tlast"]), read_int(h["feed_host_rx_tuser"]))
 
     def _drive(self, cycle):
         # transmit requests
@@ -241,9 +260,12 @@ class FeedBench:
 
     async def reset(self, cycles=16, access=None):
         """Reset the block in mid-traffic; access is an async callable started in the first cycle after it."""
+        # The write of rst_n lands after this cycle's sampling, so the in-reset checks start one edge later.
         self.dut.rst_n.value = 0
         self.in_reset = True
+        self.reset_checks = False
         await RisingEdge(self.dut.clk)
+        self.reset_checks = True
         for monitor in self.monitors:
             monitor.reset()
         self.stream.reset()
@@ -258,6 +280,8 @@ class FeedBench:
         self.reset_cycle = self.cycle
         self.dut.rst_n.value = 1
         self.in_reset = False
+        for monitor in self.monitors:
+            monitor.release()
         if access is not None:
             return await access()
         return None
@@ -468,5 +492,5 @@ class FeedBench:
                 self.errors.append((cycle, text))
         if self.errors:
             for cycle, text in self.errors[:20]:
-                self.log.error("cycle %d: %s", cycle, text)
+                self.log.error("cycle %s: %s", cycle, text)
             raise CheckError(f"{len(self.errors)} errors, first at cycle {self.errors[0][0]}: {self.errors[0][1]}")
