@@ -195,3 +195,19 @@ Host commands
 ``regs_decide_cmd`` is valid and ready. The decision unit takes a command
 within four cycles, shows it as ``command_pending`` in the feed's state, and
 applies it when nothing of the feed is in flight.
+
+.. include:: design/parse.rst
+
+.. include:: design/decide.rst
+
+.. include:: design/store.rst
+
+.. include:: design/out.rst
+
+.. include:: design/request.rst
+
+.. include:: design/tx.rst
+
+.. include:: design/host.rst
+
+.. include:: design/regs.rst

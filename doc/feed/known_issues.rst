@@ -108,3 +108,20 @@ Features not built and weaknesses
        would need more than the writers' slots give. Frames on a line always
        have their headers and gap between payloads, so this cannot happen
        behind the parser, and the FIFO checker asserts it.
+   * - Standby copies at zero skew
+     - With both lines carrying each packet at the same time, every second
+       copy overlaps only the range in flight and is stored as the standby
+       copy, then freed at the first copy's good end (168 of 168 in
+       test_targets.test_throughput_25g). The standby rule that fixes FD-01
+       needs this. The plan's throughput target asks for nothing stored
+       beyond what the skew needs, and these copies go beyond it.
+   * - Gap marker over a copy freed as not adjacent
+     - A good copy freed as not adjacent is recovered only by a later
+       request. If the server ignores every try, the gap marker covers a
+       message that a line delivered, where the plan's random-run target
+       asks for markers only where neither line nor the server delivered.
+   * - Session mismatch on a damaged packet
+     - The session is compared at the header, before the packet's verdict.
+       A copy whose session bytes were damaged on the line counts as a
+       session mismatch, sets the feed's sticky bit and raises the
+       interrupt, although the packet then ends bad (27 in the random run).

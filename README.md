@@ -20,7 +20,7 @@ ends in a 64b/66b error block that no receiver accepts.
  AXI4-Lite <-> regs <-> session_table
 ```
 
-## Features
+## Engine features
 
 - Clause 49 64b/66b PCS in both directions: block lock by slip, the
   x^58+x^39+1 scrambler, the transmit and receive state machines (one block of
@@ -51,7 +51,71 @@ ends in a 64b/66b error block that no receiver accepts.
   activation, drain, freeze and remove (removes wait in the background), and
   an AXI4-Lite register map.
 
-## Documents
+## Feed handler
+
+The feed handler `gft_feed` receives one set of up to 8 MoldUDP64 feeds that
+the exchange sends twice, on lines A and B, and gives the strategy every
+message once and in order on a 128-bit AXI4-Stream, or a gap marker where a
+message could not be recovered. Packets in order are cut through while they
+arrive, and a packet that ends bad is cancelled on the stream. Packets above a
+gap wait in a 64 KiB store, and messages that both lines lost are asked for
+again from the exchange's retransmission server. Its top level, file list
+(`rtl/gft_feed.f`), register header (`sw/gft_feed_regs.h`), documents
+(`doc/feed`) and tests (`dv/feed`) are its own.
+
+```
+ gearbox RX A -> pcs_rx -> mac_rx -> feed_parse A --+---------- live A ---+
+ gearbox RX B -> pcs_rx -> mac_rx -> feed_parse B --+---------- live B ---+
+                                       |    |       +-> feed_store -------+
+                                       |    +-- routes, verdicts -> feed_decide (feed state, gaps, timers)
+                                       +-> feed_host -AXIS-> host          |
+ strategy <-AXIS- feed_out (mux, 2 KiB FIFO, 128-bit message splitter) <---+
+ feed_request -> feed_tx A/B -> gearbox TX A/B        AXI4-Lite <-> feed_regs
+```
+
+- Two 10GBASE-R or 25GBASE-R lines with the engine's receive PCS and MAC, and
+  a transmitter per line for requests and host frames with Clause 46 fault
+  signaling and a flush of frames queued for a faulted line.
+- Feed match on each line's multicast group and port, or on the unicast
+  response address by session, with IPv4 and UDP checksum checks and an
+  optional 802.1Q tag.
+- A decision per packet while its header arrives (duplicate, cut through,
+  store, drop) in a three-stage pipeline with an interlock, and a standby copy
+  of the range in flight from the other line, so a bad cut-through copy costs
+  no request.
+- Front and held chains of stored packets, joined in one step, and a
+  splitter that skips what was already delivered, so overlapping copies and
+  server answers with other boundaries come out once.
+- Gap wait, requests with retries that alternate lines and avoid a faulted
+  line, gap markers for what is lost, quotas per feed and a reserve for the
+  packet that fills a gap.
+- Heartbeats, session end, session mismatch, and the host commands enable,
+  disable, set expected and learn, applied between packets.
+
+| Document | Contents |
+| --- | --- |
+| [doc/feed/interface.rst](doc/feed/interface.rst) | Ports, message stream, routes and recovery rules, registers, targets |
+| [doc/feed/design.rst](doc/feed/design.rst) | Units, their contracts and their design notes |
+| [doc/feed/design_review.rst](doc/feed/design_review.rst) | Plan review and model findings and the tests that cover them |
+| [doc/feed/testplan.rst](doc/feed/testplan.rst) | Top-level testbench and tests |
+| [doc/feed/known_issues.rst](doc/feed/known_issues.rst) | Failing tests, missed targets, weaknesses |
+| [doc/feed/models.rst](doc/feed/models.rst) | Route and link model |
+| [doc/feed/formal.rst](doc/feed/formal.rst) | Store cell checks |
+| [doc/feed/mutants.rst](doc/feed/mutants.rst) | Mutation run |
+| [sw/gft_feed_regs.h](sw/gft_feed_regs.h) | Register header for software |
+
+Measured results of the feed handler (`make test` runs every test below on
+the simulator; each figure is printed by its test):
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Latency, 25G, in-order packets, output idle, `tready` high | message's last transfer at most 16 cycles after the block with its last byte; packet's last message at most 16 cycles after the FCS block | 20 cycles for a message, 19 for a packet's last message (missed, see known issues) | `make test` (`test_inorder`, `test_targets.test_latency_25g`) |
+| Throughput, 25G, both lines with the same back-to-back packets for 8 feeds, messages of 12, 17 and 25 bytes and a 12 to 512 mix, `tready` high | every message once and in order, nothing stored or requested beyond the skew | every message once, no refusal, no request, no gap; only standby copies of the other line stored | `make test` (`test_fd02`, `test_targets.test_throughput_25g`) |
+| Skew, 25G, B 10 µs behind A at full load, 1% of packets lost on A alone | every lost packet filled from B, no request | 8 of 8 lost packets filled from B, 0 requests | `make test` (`test_targets.test_skew_25g`) |
+| Random run, 25G, 8 feeds, random loss and FCS errors per line, skew, heartbeats, server answers with other boundaries and lost answers | at least 20,000 packets per line; stream equals the exchange's with gap markers exactly where nothing delivered; store empty at the end | 20,009 and 20,034 packets, 49,869 messages, 107 cancelled packets, 513 requests, 761 answers, no gap marker needed, store empty | `make test` (`test_random.test_random_25g`) |
+| Worst setup slack, whole feed handler, ASAP7 slow corner, 2.56 ns | 0 ps | +834.1 ps, 0 failing endpoints, 206,458 cells, 8 one-port and 14 register-file macros | `make synth-feed` |
+
+## Engine documents
 
 | Document | Contents |
 | --- | --- |
@@ -80,7 +144,7 @@ netlists and a gate-level test) run outside CI. File lists are in `rtl/*.f`,
 unit tests in `dv/unit`, top-level tests in `dv/top`. The tools behind each
 step and their versions are in [tools/README.rst](tools/README.rst).
 
-## Measured results
+## Engine measured results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -92,7 +156,7 @@ step and their versions are in [tools/README.rst](tools/README.rst).
 | Random run of 1,000 arms, 30% aborts, 10G | as at 25G | 1,000 accepted, none refused, 717 committed, no aborted frame accepted, no gap or duplicate | `make test` (`test_random_10g`) |
 | Random runs with link faults, slips, high BER, drains, freezes and removes | as above, every outcome | 25G: 1,500 accepted, 1,052 committed, every outcome seen; 10G: 400 accepted, 274 committed; cut committed frames reach the peer once, pool back to 512 cells | `make test` (`test_random_faults`, `test_random_faults_10g`) |
 | Longest ACK wait while orders fill the line and the peer sends data on every session | `ACK_BOUND` plus one frame | 297 cycles at 25G and 338 at 10G with `ACK_BOUND` 256, none late | `make test` (`test_range_ack_bound`) |
-| Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns | 0 ps | +368.0 ps, 0 failing endpoints, 292,962 cells (built for speed) | `make synth` |
+| Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns | 0 ps | +392.7 ps, 0 failing endpoints, 294,026 cells (built for speed) | `make synth` |
 | Line and branch coverage, checkers and RAM models excluded | 90% each | 98.7% of lines, 98.6% of branches, 93 of 93 cover points, assertions on, every unit folder also from one random initial state and the top level from three | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 equivalent, none waived | `make mutants` |
 | Formal proofs | pass | 7 of 7 tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells | `make formal` |
@@ -108,10 +172,10 @@ from the run before the last change to the receive window unit. The last
 `.ci/run` on a clean clone took 25 minutes on eight cores, before the coverage
 runs from random state and with assertions were added.
 
-The coverage, mutation, synthesis, layout and gate-level figures above come
-from the design before three later changes: the start lane of host frames,
-the retransmission of a cut committed order and the frame length guard of the
-transmit MAC. Those runs have not been repeated since.
+The layout and gate-level figures above come from the design before three
+later changes: the start lane of host frames, the retransmission of a cut
+committed order and the frame length guard of the transmit MAC. Synthesis was
+run again on the changed design. Layout and the gate-level test were not.
 
 ## Status
 
