@@ -957,8 +957,12 @@ per folder and in total. Verilator counts a line when the procedural block
 holding it runs, and a branch for each arm of an ``if``, a ``case`` and a
 conditional operator. Continuous assignments have no points of their own.
 
-The target is 90 % of lines and 90 % of branches. The report fails below
-either figure, and also on a test that failed or did not run, a missing
+The report gives two totals, the engine (every RTL file outside
+``rtl/feed``, so the shared receive PCS, MAC and ``rtl/common`` count here)
+and the feed handler (``rtl/feed``), and judges each on its own. The feed
+handler's cover points are the labelled cover properties of its checkers,
+which the report reads from Verilator's data. The target is 90 % of lines and
+90 % of branches. The report fails below either figure in either block, and also on a test that failed or did not run, a missing
 coverage file, a line of coverage data that it cannot parse and an exclusion
 that matches no point. A cover point that was not hit is listed as missed
 and goes into the known issues. The report writes the

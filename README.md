@@ -138,11 +138,15 @@ The test command is
 make lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs what the build needs and runs it. `make synth`,
-`make model` and `make pnr` (layout of each unit, equivalence of the routed
-netlists and a gate-level test) run outside CI. File lists are in `rtl/*.f`,
-unit tests in `dv/unit`, top-level tests in `dv/top`. The tools behind each
-step and their versions are in [tools/README.rst](tools/README.rst).
+It covers both blocks. `.ci/run` installs what the build needs, with the
+Python packages in a virtual environment in the build folder, and runs it.
+`make synth` (the engine), `make synth-feed` (the feed handler), `make model`
+and `make pnr` (layout of each engine unit, equivalence of the routed
+netlists and a gate-level test) run outside CI. File lists are in `rtl/*.f`
+(`gft_toe` and `gft_feed`), the engine's unit tests in `dv/unit` and top-level
+tests in `dv/top`, the feed handler's in `dv/feed/unit` and `dv/feed/top`. The
+tools behind each step and their versions are in
+[tools/README.rst](tools/README.rst).
 
 ## Engine measured results
 
@@ -179,14 +183,19 @@ run again on the changed design. Layout and the gate-level test were not.
 
 ## Status
 
-This is release 1.0. Every feature of the requirements is built and tested at
-the top level and every target is met. The engine passes lint, its tests,
-the elaboration check and its proofs on this design. `make coverage` and
-`make mutants` passed in CI, and `make synth`, `make model` and `make pnr`
-outside it, before the three changes named above. No known issue is a data
-corruption or a hang.
+The engine is at release 1.0, with three later fixes (the start lane of host
+frames, the retransmission of a cut committed order and a frame-length guard
+in the transmit MAC), each with a test that failed before it. No known issue
+of the engine is a data corruption or a hang.
 [doc/known_issues.rst](doc/known_issues.rst) lists the checks that stay
 bounded or outside CI and the known weaknesses.
+
+The feed handler is built whole at its top level: every unit is in RTL, wired
+into `gft_feed` and exercised by the top-level tests, and `make synth-feed`
+meets the clock. It is not released. It misses its 25G latency target by 4
+cycles, it has not been laid out, and its store proof is bounded.
+[doc/feed/known_issues.rst](doc/feed/known_issues.rst) lists these and the
+known weaknesses.
 
 ## Layout
 
