@@ -1020,7 +1020,12 @@ and ``gft_crc32_pkg``, whose functions only fill constant tables (see below).
      - 1,375 of 1,394 (98.6 %)
 
 All 93 cover points were hit. The run took 27 minutes with five jobs on eight
-cores shared with other work.
+cores shared with other work. The last run, on a clean clone of the design
+with the feed handler and the three later engine fixes, passed all 1,164 runs
+except the four that measure the feed handler's listed latency miss, and gave
+98.6 % of lines and 98.6 % of branches for the engine, 98.4 % and 98.3 % for
+the feed handler, and 116 of 116 cover points (93 of the engine, 23 of the
+feed handler). The folder table above was not redrawn from it.
 
 Exclusions
 ~~~~~~~~~~

@@ -114,6 +114,14 @@ the simulator; each figure is printed by its test):
 | Skew, 25G, B 10 µs behind A at full load, 1% of packets lost on A alone | every lost packet filled from B, no request | 8 of 8 lost packets filled from B, 0 requests | `make test` (`test_targets.test_skew_25g`) |
 | Random run, 25G, 8 feeds, random loss and FCS errors per line, skew, heartbeats, server answers with other boundaries and lost answers | at least 20,000 packets per line; stream equals the exchange's with gap markers exactly where nothing delivered; store empty at the end | 20,009 and 20,034 packets, 49,869 messages, 107 cancelled packets, 513 requests, 761 answers, no gap marker needed, store empty | `make test` (`test_random.test_random_25g`) |
 | Worst setup slack, whole feed handler, ASAP7 slow corner, 2.56 ns | 0 ps | +834.1 ps, 0 failing endpoints, 206,458 cells, 8 one-port and 14 register-file macros | `make synth-feed` |
+| Line and branch coverage of `rtl/feed`, checkers excluded | 90% each | 98.4% of lines, 98.3% of branches, 23 of 23 cover points, assertions on, every folder also from one random initial state | `make coverage` |
+| Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 30 killed, none waived | `make mutants` |
+| Store cells never lost or duplicated, 8 cells | proof | bounded at 15 to 16 cycles, 4 of 4 tasks pass (see known issues) | `make formal` |
+| Route and link model, decision-pipeline model | pass | route model at one and two server answers, 381,340 and 908,843 states; pipeline model 1,364,233 states, no error | `make model` |
+
+`make test` runs 189 feed tests, 96 in the 8 unit folders and 93 in the 22
+top-level modules. In the last run 187 passed and the two latency tests failed
+as known issues.
 
 ## Engine documents
 
@@ -161,20 +169,20 @@ tools behind each step and their versions are in
 | Random runs with link faults, slips, high BER, drains, freezes and removes | as above, every outcome | 25G: 1,500 accepted, 1,052 committed, every outcome seen; 10G: 400 accepted, 274 committed; cut committed frames reach the peer once, pool back to 512 cells | `make test` (`test_random_faults`, `test_random_faults_10g`) |
 | Longest ACK wait while orders fill the line and the peer sends data on every session | `ACK_BOUND` plus one frame | 297 cycles at 25G and 338 at 10G with `ACK_BOUND` 256, none late | `make test` (`test_range_ack_bound`) |
 | Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns | 0 ps | +392.7 ps, 0 failing endpoints, 294,026 cells (built for speed) | `make synth` |
-| Line and branch coverage, checkers and RAM models excluded | 90% each | 98.7% of lines, 98.6% of branches, 93 of 93 cover points, assertions on, every unit folder also from one random initial state and the top level from three | `make coverage` |
-| Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 equivalent, none waived | `make mutants` |
-| Formal proofs | pass | 7 of 7 tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells | `make formal` |
+| Line and branch coverage, checkers and RAM models excluded | 90% each | 98.6% of lines, 98.6% of branches, 93 of 93 cover points, assertions on, every unit folder also from one random initial state and the top level from three | `make coverage` |
+| Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 proved equivalent (M20), none waived | `make mutants` |
+| Formal proofs | pass | 7 of 7 engine tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells | `make formal` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
 | Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 22 of 22 units meet every check, see Layout | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed in 923 cycles on the 292,962-cell netlist, control outputs known from reset | `make gate` |
 
-`make test` runs 288 tests: 185 in the 14 unit folders and 103 in the 58
-top-level modules. In the last run all 288 passed. `make coverage` runs the
-same tests under Verilator with assertions on, every unit folder again from
-one random initial state and the top level from three. Its figures above come
-from the run before the last change to the receive window unit. The last
-`.ci/run` on a clean clone took 25 minutes on eight cores, before the coverage
-runs from random state and with assertions were added.
+`make test` runs 288 engine tests, 185 in the 14 unit folders and 103 in the
+58 top-level modules, and all 288 passed in the last run. `make coverage` runs
+the same tests under Verilator with assertions on, every unit folder again
+from one random initial state and the top level from three. The figures above
+are from the last `.ci/run` on a clean clone of this design, which ran both
+blocks' lint, tests, elaboration, coverage, proofs and mutants in 50 minutes
+on eight cores, past the 30 minutes that CI aims at.
 
 The layout and gate-level figures above come from the design before three
 later changes: the start lane of host frames, the retransmission of a cut
