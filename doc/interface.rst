@@ -180,6 +180,12 @@ bit 1 = 1 (value ``2'b10``), a control block has bit 0 = 1 and bit 1 = 0
 x^58 + x^39 + 1. In a data block, payload bits 8i+7:8i are lane i. In a
 control block, payload bits 7:0 are the block type field.
 
+At 25G ``clk`` runs at least as fast as the faster of our own and the link
+partner's block rate, and the gearbox leaves ``gbx_toe_tx_request`` and
+``gbx_toe_rx_valid`` low in a cycle in which it has no block, so at most one
+block is taken or presented a cycle. A 25G timing in cycles then moves with
+the take cycles, as at 10G.
+
 Transmit
 ~~~~~~~~
 
@@ -348,7 +354,8 @@ Some examples, with idle blocks written I:
 Every block of type C, S, D or T that the state machine replaces with error
 characters is counted in ``pcs_illegal_sequence``. Blocks of type E are
 counted in ``pcs_errored_block`` when they are malformed, that is every E block
-except a 0x1E block of valid control codes. Neither counter runs without lock,
+except a 0x1E block of valid control codes, the block whose header loses lock
+included. Neither counter runs without lock,
 and ``pcs_illegal_sequence`` does not run during high BER.
 
 Receive latency
@@ -373,7 +380,8 @@ in cycle t+2 for that header. It is cleared at the end of the first later
 window with fewer invalid headers, two cycles after that window's last
 cycle. The window in which high BER was declared never clears it. Without
 lock the monitor is idle and high BER is not declared. The rise of high BER
-is counted in ``pcs_hi_ber``.
+is counted in ``pcs_hi_ber``. A header that loses lock declares no high BER
+and is not counted in ``pcs_hi_ber``.
 
 Link faults from the line
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -464,7 +472,9 @@ a code. The checks run in this order and the first that fails gives the code.
      - ``POOL``
      - The pool has fewer free cells (``POOL_FREE``) than the message needs
        (``ceil(length / 128)``). Cells released by an abort count as free from
-       the cycle after the abort.
+       the cycle after the abort. The cells of an acknowledged message return
+       to the pool one cell a cycle, never while the message is under
+       retransmission.
    * - 9
      - ``QUOTA``
      - The session would hold more cells than its quota.
@@ -485,7 +495,8 @@ An accepted arm reserves the message's pool cells and becomes the undecided
 order. Late words, commit and abort apply to the undecided order and are
 accepted from cycle t+2 on. Earlier ones, and any given while no order is
 undecided, are ignored and counted: a commit or abort as ``stray_command``, a
-late word as ``late_duplicate``.
+late word as ``late_duplicate``. A commit, abort or late word presented in the
+cycle its order settles for another cause may or may not be counted.
 
 Start latency
 ~~~~~~~~~~~~~
@@ -500,6 +511,8 @@ wire the order starts at the first block the gap rule allows. The same holds
 behind an aborted frame. With its error block in block n, the order starts no
 earlier than lane 4 of block n+2 or lane 0 of block n+3 (see `Transmit`_), so
 an order armed right after an abort can be taken later than on an idle line.
+An order armed in the cycle the frame before it loads its terminate block is
+taken at t+3 at 25G.
 
 Late fields
 ~~~~~~~~~~~
@@ -544,7 +557,8 @@ by retransmission.
 
 Before its commit point an order is aborted by any of the following, and the
 first cause in time gives the outcome. Abort and commit presented in the same
-cycle count as an abort. A strategy abort presented in the same cycle as
+cycle count as an abort. So does an abort in the cycle of the last late word
+after the commit. A strategy abort presented in the same cycle as
 another cause wins.
 
 .. list-table::
@@ -708,10 +722,13 @@ message is acknowledged in the meantime is dropped.
 A due ACK therefore waits at most its bound plus one frame. A pure ACK is due
 when a second unacknowledged in-order segment arrives, when ``ACK_DELAY_US``
 has passed since the first unacknowledged segment, at once for an
-out-of-order, duplicate or out-of-window segment and when a gap fills (the held
-segments delivered behind the gap count as filling it), and for a window
-update. An ACK that is due at once becomes due at most 32 cycles after the last
-block of the segment's frame is presented on ``gbx_toe_rx_block``.
+out-of-order, duplicate or out-of-window segment and when data at ``rcv_nxt``
+arrives while a later segment is held (it fills all or part of the gap), and
+for a window update. A segment arrives when the engine processes it, at most
+32 cycles after its last block. A pure ACK whose terminate block is loaded
+before then acknowledges the first segment, and the second then waits as a
+first one. An ACK that is due at once becomes due at most 32 cycles after the
+last block of the segment's frame is presented on ``gbx_toe_rx_block``.
 
 Any frame whose terminate block is loaded sends the ACK number it carries, so
 an order or retransmission also settles a due ACK. Duplicate ACKs are the
@@ -729,7 +746,9 @@ granted while the one before it is on the wire. The wait bound of a session
 runs from the first of its ACKs that became due and restarts only when none is
 due or on the wire, so once it has passed ``ACK_BOUND`` the rest of the
 session's duplicate ACKs go ahead of orders and follow each other with no
-order frame between them.
+order frame between them. An ACK is due from the cycle it becomes due until
+the terminate block of a frame that settles it is loaded, and a pure ACK is on
+the wire from its grant to its terminate block.
 
 Retransmission
 --------------
@@ -873,7 +892,10 @@ the last byte before the FCS, with ``tuser[7:5]`` the reason and
 ``tuser[4:0]`` the session where one matched (otherwise 0). Reasons: 0 other,
 1 ARP, 2 ICMP, 3 unknown tuple, 4 SYN, FIN or RST, 5 frozen session,
 6 unexpected segment. A frame that does not fit in the 4 KiB FIFO is dropped
-whole and counted (``host_rx_rollback``). Frames are delivered whole.
+whole and counted (``host_rx_rollback``). The FIFO holds 512 words of 8 bytes
+and 64 frames. A frame fits when its words fit beside those of the frames kept
+and not yet read, and up to five words already read for the stream do not
+count. Frames are delivered whole.
 
 Frames from the host arrive on ``host_toe_tx_t*`` without FCS, up to 1518
 bytes. A frame is sent only once it is complete in the 2 KiB FIFO. Frames under
@@ -1483,7 +1505,8 @@ resource.
    * - Order accepted while a non-order frame is granted but its start block
        is not loaded.
      - The non-order frame yields, unless granted past its bound, and is
-       requested again.
+       requested again. An order counts as accepted in the cycle after its
+       arm.
    * - Order accepted in the cycle a non-order frame's start block is loaded.
      - That frame goes out; the order follows after the gap.
    * - ACK covering a message under retransmission.

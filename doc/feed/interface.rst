@@ -111,7 +111,7 @@ port accepts a transfer in reset. After reset the store runs an
 initialization sweep of 512 cycles. Until ``STATUS.INIT_DONE`` rises no packet
 is stored or routed, the host ports accept nothing, frames received on the
 lines are dropped without a count, and both lines send idle. The register
-port works from the first cycle after reset.
+port works from the third clock edge at which ``rst_n`` is high.
 
 After reset every feed is disabled, with ``expected`` equal to 1. The host
 configures the feed table and the request settings, then sets ``expected``
@@ -179,8 +179,10 @@ the IPv4 header checksum is good, the UDP checksum is good or zero, and the
 frame holds the whole UDP length. Bytes after the UDP length are ignored. A
 frame that matches a feed but has a bad IPv4 header checksum or an
 inconsistent UDP length is dropped and counted (``PARSE_IP_CHECKSUM_ERROR``,
-``PARSE_LENGTH_ERROR``). Every other frame that is not a feed packet goes to
-the host.
+``PARSE_LENGTH_ERROR``). A matching frame that ends before the count field of
+the MoldUDP64 header is a length error, and one that holds the header but ends
+before the UDP length is a feed packet that ends bad. Every other frame that
+is not a feed packet goes to the host.
 
 Packets of a disabled or ended feed are dropped (``DECIDE_DISABLED``). A packet
 whose session is not its feed's is dropped (``DECIDE_SESSION_MISMATCH``), sets
@@ -238,12 +240,12 @@ When no message is open at the point the packet is found bad, the
 ``packet_end`` and ``packet_bad`` flags come on one extra transfer with
 ``tkeep`` zero and ``tlast``, which carries no message. It has ``kind`` 0,
 the packet's feed, and as ``seq`` the packet's sequence number plus the number
-of message blocks whose length field had arrived. When a packet's data ends inside a message (a frame cut short),
-that message's next transfer is replaced by a closing transfer with ``tkeep``
-zero, ``tlast``, ``packet_end``, ``packet_bad`` and the message's own
-``seq``, and ``packet_start`` too if it was the packet's first delivered
-message. A cancelled packet's
-messages come again later from another copy, or are covered by a gap marker.
+of message blocks whose length field had arrived. When a packet's data ends
+inside a message (a frame cut short), that message's next transfer is replaced
+by a closing transfer with ``tkeep`` zero, ``tlast``, ``packet_end``,
+``packet_bad`` and the message's own ``seq``, and ``packet_start`` too if no
+earlier transfer of the packet was delivered. A cancelled packet's messages
+come again later from another copy, or are covered by a gap marker.
 
 Per feed, once cancelled packets are removed, the stream holds every message
 from ``expected`` on exactly once and in sequence order, except those covered
@@ -414,7 +416,7 @@ applied between packets, once nothing of the feed is being cut through.
        closed without a marker.
    * - ``SET_EXPECTED``
      - ``expected`` takes the value of ``CMD_VALUE``. Stored packets are freed
-       and the gap closed without a marker.
+       and the gap closed without a marker. It ends a ``LEARN`` that waits.
    * - ``LEARN``
      - The first good data packet sets ``expected`` to its sequence number.
        Stored packets are freed and the gap closed without a marker.
@@ -426,7 +428,8 @@ Received frames that are not feed packets and have no MAC error appear on
 ``feed_host_rx_t*`` from the destination MAC to the last byte before the FCS,
 with ``tuser`` the line. Each line has a 2 KiB store-and-forward FIFO, and a
 frame that does not fit is dropped whole and counted (``HOST_RX_DROP`` of its
-line, ``IRQ_STATUS.HOST_RX_DROP``). Frames of the two lines alternate at frame
+line, ``IRQ_STATUS.HOST_RX_DROP``). Each FIFO holds 256 words of 8 bytes, and
+up to five words already read for the host port do not count. Frames of the two lines alternate at frame
 boundaries.
 
 Frames from the host arrive on ``host_feed_tx_t*`` without FCS, with
@@ -467,7 +470,9 @@ the tests that measured them.
    * - Latency, 25G, packet in order, output idle, ``tready`` high
      - A message's last transfer at most 16 cycles after the gearbox block
        that holds its last byte. A packet's last message at most 16 cycles
-       after the block that holds the last byte of the FCS.
+       after the block that holds the last byte of the FCS. It holds for
+       messages of 6 bytes or more. Shorter messages back up and are not
+       held to it.
    * - Throughput, 25G, both lines carrying the same back-to-back packets
        for 8 feeds, messages of 12 to 512 bytes, ``tready`` high
      - Every message delivered once and in order. Nothing stored or

@@ -3,8 +3,8 @@ One read and one write may be outstanding at a time. Every write is a full
 word, so ``wstrb`` is ignored, and the two low address bits are ignored too.
 Addresses not in the map read as zero and ignore writes. Every response is
 OKAY. The port takes no transfer while ``rst_n`` is low. ``awready``,
-``wready`` and ``arready`` rise on the first clock edge after ``rst_n`` is
-released, without waiting for ``INIT_DONE``, so software can set up the feed
+``wready`` and ``arready`` rise at the third rising edge of ``clk`` at which
+``rst_n`` is high, without waiting for ``INIT_DONE``, so software can set up the feed
 table while the store initializes.
 
 A write takes effect in the cycle after both its address and its data have
@@ -135,7 +135,8 @@ most significant bits used.
      - 0x300
      - 0 ``LINE_B`` (the first request of a gap goes on line B, else on
        line A), 11:8 ``TRIES`` (requests per gap before it is declared
-       lost).
+       lost). With ``TRIES`` 0 no request is sent and the gap is declared
+       lost when ``GAP_WAIT`` ends.
    * - 0x0048
      - ``REQUEST_MAX``
      - RW
@@ -472,7 +473,8 @@ high in the cycle after a cycle in which any bit is set in both
      - a gap declared lost (``DECIDE_GAP_LOST``).
    * - 1
      - ``SESSION_MISMATCH``
-     - any bit of ``SESSION_MISMATCH`` being set.
+     - a bit of ``SESSION_MISMATCH`` becoming set, so a write of 1 clears it
+       while that bit stays set.
    * - 2
      - ``SESSION_END``
      - a session end (``DECIDE_SESSION_END``).
