@@ -77,9 +77,10 @@ The slave takes a write address and write data in either order and holds
 each until the response, so one write is in flight. The register file sees
 one write pulse in the cycle after both are in, with the word address and the
 data registered. A read is independent of the write and also one at a time.
-The ready outputs are gated by a flag that is cleared by reset and set on the
-first clock edge after it, so the port takes nothing in reset and opens
-without waiting for the store.
+The ready outputs are gated by a flag that is cleared by the synchronized
+reset and set on the first clock edge after it ends, which is the third rising
+edge of ``clk`` at which ``rst_n`` is high. The port takes nothing in reset and
+opens without waiting for the store.
 
 Reads
 ~~~~~
