@@ -125,6 +125,16 @@ frame behind an error block at 25G started in lane 4 of the third block after
 it, where lane 0 was already allowed. Orders, retransmissions and pure ACKs
 fix their lane at the grant as before.
 
+Once ready, a host frame stays ready until its start block is loaded or the
+frame is stopped. The block builder can take a frame of up to three words
+whole before that load, for example at 10G while the start block waits for a
+request, and the slow path offers the words of a longer frame without a gap,
+so the fetch register running empty never holds the start back. A
+retransmission is ready once its first pool lines are in. It cannot lose them
+before its start, because its first payload chunk lies in block 7 or later,
+beyond the four pre-blocks of the FIFO. The frame builder checker asserts that
+no frame loses its ready state before its start block is loaded.
+
 The MAC counts the blocks of the frame on the wire. Pre-block 191, the 192nd
 counting the start, must be the frame's last. If it is not, the MAC loads an
 error block instead, ends the frame and counts ``mac_tx_oversize``. The frame

@@ -33,6 +33,7 @@ module gft_tx_frame_checker
     input logic                                   current_valid,
     input gft_frame_kind_e                        current_kind,
     input logic                                   current_bank,
+    input logic                                   current_primed,
     input logic                                   current_started,
     input logic                                   current_reported,
     input logic                                   current_popped_all,
@@ -98,6 +99,14 @@ module gft_tx_frame_checker
     && current_order && !current_popped_all && !current_dropped
     |-> arb_frame_cmd.bank != current_bank)
   else $error("gft_tx_frame: order reuses the bank of the order on the wire");
+
+  // A frame that has shown it is primed keeps that until its start block is
+  // loaded, whatever the block builder has already taken
+  a_primed_until_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    current_valid && !current_started && current_primed && !start_now
+    |=> !current_valid || current_started || current_primed)
+  else $error("gft_tx_frame: frame lost its primed state before its start block was loaded");
 
   a_image_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -249,6 +258,7 @@ bind gft_tx_frame gft_tx_frame_checker u_tx_frame_checker (
     .current_valid(u_control.current.valid),
     .current_kind(u_control.current.cmd.kind),
     .current_bank(u_control.current.cmd.bank),
+    .current_primed(u_control.current_primed),
     .current_started(u_control.current_started),
     .current_reported(u_control.current_reported),
     .current_popped_all(u_control.current_popped_all),

@@ -107,6 +107,7 @@ module gft_tx_fetch
   // otherwise reach the start decision and the PCS in the same cycle.
   logic        host_valid;
   logic        host_loaded_last;
+  logic        host_primed;
   logic [63:0] host_data;
   logic        host_last;
   logic [ 7:0] host_keep;
@@ -137,6 +138,20 @@ module gft_tx_fetch
     end
   end
 
+  // A host frame stays primed from its first word until it starts again or
+  // stops. A short frame can be in the block builder whole before a 10G load
+  // comes for its start block, and the slow path offers the later words of a
+  // longer one without a gap, so an empty register must not hold the start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_primed <= 1'b0;
+    end else if (frame_fetch_start || frame_fetch_stop) begin
+      host_primed <= 1'b0;
+    end else if (host_load) begin
+      host_primed <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_data <= '0;
@@ -163,7 +178,10 @@ module gft_tx_fetch
     end
   end
 
-  assign fetch_build_primed = source == SOURCE_HOST ? host_valid
+  // A retransmission's first payload chunk lies in block 7 or later, past
+  // the four pre-blocks the FIFO holds, so its slots stay filled until the
+  // start block is loaded.
+  assign fetch_build_primed = source == SOURCE_HOST ? host_primed
                               : slot_valid[0] && (last_line == '0 || slot_valid[1]);
 
   logic [2:0] discard_after;

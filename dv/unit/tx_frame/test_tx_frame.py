@@ -668,6 +668,43 @@ async def test_host_frames(dut):
 
 
 @cocotb.test()
+async def test_short_host_frames(dut):
+    """Host frames of one to three words, granted in every cycle of the 10G
+    load pattern on an idle line and behind an order, and at 25G. The whole
+    frame can be in the block builder before its start block is loaded, and
+    each must still go out padded, with the next one behind it."""
+    lengths = [1, 2, 8, 9, 16, 17, 24]
+    for speed_25g in (False, True):
+        env, templates = await setup(dut, seed=41, speed_25g=speed_25g, layouts=[(0, 0)])
+        rng = random.Random(41)
+        sent = 0
+        for behind in (False, True):
+            for length in lengths:
+                for delay in range(5 if not speed_25g else 1):
+                    frame = bytes(rng.getrandbits(8) for _ in range(length))
+                    env.host_frames.append(frame)
+                    count = len(env.mac.frames)
+                    if behind:
+                        order = Order(env, 0, 0, templates[0], 0x300, late_values(rng, templates[0]))
+                        await send_order(env, order)
+                    await env.cycles(delay)
+                    while not int(env.dut.arb_ready.value):
+                        await env.cycle()
+                    env.set(cmd=dict(kind=HOST))
+                    await env.cycle()
+                    await wait_frames(env, count + 1 + behind, limit=600)
+                    got = env.mac.frames[count + behind]
+                    label = f"{length} bytes, delay {delay}, behind an order {behind}"
+                    assert got["end"] == "term", label
+                    assert bytes(got["bytes"]) == frame + bytes(60 - length), label
+                    sent += 1
+                    await env.cycles(3)
+        releases = [e for e in env.host_events if e[0] == "release"]
+        assert len(releases) == sent, "host frames released"
+        finish(env)
+
+
+@cocotb.test()
 async def test_yield_to_order(dut):
     """A granted ACK that has not started yields to an order; a bounded one does not."""
     env, templates = await setup(dut, seed=15, layouts=[(0, 0)])
