@@ -280,13 +280,28 @@ frame builder's later flush report of that order is passed over.
 
 An arm in the abort cycle itself is accepted too, and its order command
 reaches the frame builder in the cycle the registered abort does. The frame
-builder then drops the waiting order and puts the new one in the waiting slot
-in the same cycle. The new order may get the dropped order's late bank, which
-is safe because no block of the dropped order was loaded and any pre-blocks
-it built are cleared. The frame builder checker allows exactly this meeting and
-asserts that the new order holds the waiting slot in the next cycle. If the
-dropped order was due to start in that cycle, the new order starts one cycle
-later than on an idle line.
+builder drops the waiting order and puts the new one in its place in that same
+cycle. An order still waiting behind the frame on the wire is replaced in the
+waiting slot. An order that already holds the current slot, with its start
+block in the FIFO waiting for the gap or a 10G request, is replaced there, the
+way an order replaces a yielding non-order frame: the FIFO is cleared, the new
+start block is pushed, and the start bypass can show it in the same cycle. The
+new order therefore starts at the block the dropped one would have used. Only a
+frame granted past its bound and waiting behind the dropped order goes first.
+The new order may get the dropped order's late bank, which is safe because no
+block of the dropped order was loaded and any pre-blocks it built are cleared.
+The frame builder checker allows exactly this meeting, asserts that the new
+order holds the waiting or the current slot in the next cycle, and that it
+takes the start in the cycle of the drop when it replaces the current order.
+
+Note that the pool copy tells orders apart by a one-bit tag that flips at each
+order start, so the replacing order gets the tag of the committed order before
+the dropped one. The last chunks of that order leave the copy queue by the end
+of the third cycle after its terminate block is loaded, and the replacing order
+cannot be flushed before the fourth (the dropped order enters the current slot
+one cycle after it, is dropped a cycle later at the earliest, and an abort of
+the new order reaches the frame builder two cycles after its command), so the
+flush never takes a chunk of the committed order.
 
 Retransmit pool
 ---------------

@@ -70,11 +70,6 @@ Features not built and weaknesses
      - An order that arrives in the cycle a waiting non-order frame loads its
        start block is taken at t+3, inside the limit of 3 cycles but later
        than on an idle line.
-   * - Order armed in the cycle of an abort
-     - An order armed in the cycle a waiting order is aborted, when that
-       order was due to start in the cycle the abort reaches the frame
-       builder, is taken at t+3 at 25G, inside the limit of 3 cycles but
-       later than on an idle line.
    * - Timing under a balanced synthesis goal
      - ``make synth`` meets the 2.56 ns clock because it builds for speed. A
        build for balanced area and speed, which spends all slack that the

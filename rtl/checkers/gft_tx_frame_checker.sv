@@ -30,8 +30,10 @@ module gft_tx_frame_checker
     input logic                                   pending_order_dropped,
     input logic             [      GFT_TAG_W-1:0] pending_order_tag,
     input logic                                   pending_other_valid,
+    input logic                                   pending_other_bounded,
     input logic                                   current_valid,
     input gft_frame_kind_e                        current_kind,
+    input logic             [      GFT_TAG_W-1:0] current_tag,
     input logic                                   current_bank,
     input logic                                   current_primed,
     input logic                                   current_started,
@@ -66,7 +68,7 @@ module gft_tx_frame_checker
 
   // Commands. An arm in the cycle of an abort brings its command in the cycle
   // the abort reaches us, so a waiting order dropped in that cycle gives up
-  // its slot and bank to the new one.
+  // its slot and bank to the new one, and an unstarted one its start too.
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     arb_frame_cmd_valid && arb_frame_cmd.kind == GFT_FRAME_ORDER
@@ -78,10 +80,18 @@ module gft_tx_frame_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     arb_frame_cmd_valid && arb_frame_cmd.kind == GFT_FRAME_ORDER
     && (pending_order_dropped || current_dropped)
-    |=> pending_order_valid && pending_order_tag == $past(
+    |=> (pending_order_valid && pending_order_tag == $past(
       arb_frame_cmd.tag
-  ))
+  )) || (current_valid && current_kind == GFT_FRAME_ORDER && current_tag == $past(
+      arb_frame_cmd.tag
+  )))
   else $error("gft_tx_frame: order command lost beside a dropped order");
+
+  a_order_start_on_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_frame_cmd_valid && arb_frame_cmd.kind == GFT_FRAME_ORDER && current_dropped
+    && !(pending_other_valid && pending_other_bounded) |-> start_now)
+  else $error("gft_tx_frame: order command waits behind the unstarted order dropped beside it");
 
   c_order_on_drop :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -255,8 +265,10 @@ bind gft_tx_frame gft_tx_frame_checker u_tx_frame_checker (
     .pending_order_dropped(u_control.order_abort_hit),
     .pending_order_tag(u_control.pending_order.cmd.tag),
     .pending_other_valid(u_control.pending_other_valid),
+    .pending_other_bounded(u_control.pending_other.bounded),
     .current_valid(u_control.current.valid),
     .current_kind(u_control.current.cmd.kind),
+    .current_tag(u_control.current.cmd.tag),
     .current_bank(u_control.current.cmd.bank),
     .current_primed(u_control.current_primed),
     .current_started(u_control.current_started),

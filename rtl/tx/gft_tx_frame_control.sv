@@ -197,14 +197,22 @@ module gft_tx_frame_control
 
   // The new frame's data is picked from registered state alone, so the late
   // command valid only enables the start. A granted non-order frame that has
-  // not started yields to an order arriving now or already waiting.
+  // not started yields to an order arriving now or already waiting. An
+  // unstarted order dropped now leaves this cycle's start to an order command
+  // arriving with the drop, unless a frame past its bound waits.
   logic yieldable_base;
   logic yieldable;
+  logic drop_current;
+  logic replaceable;
+  logic replace_current;
   logic start_on_yield;
 
   assign yieldable_base = current.valid && !current_is_order && !current_started
                           && !current.cmd.bounded;
   assign yieldable = yieldable_base && !current_sof_loading;
+  assign drop_current = current.valid && current_is_order && !current_started && current_abort_hit;
+  assign replaceable = drop_current && !pending_order.valid
+                       && !(pending_other_valid && pending_other.bounded);
   assign yield_other = command_in && command_order && current.valid && pending_other_valid
                        && !pending_other.bounded;
 
@@ -229,12 +237,13 @@ module gft_tx_frame_control
         source    = FROM_ORDER;
         start_now = yieldable && !order_abort_hit;
       end else begin
-        start_now = yieldable && command_in && command_order;
+        start_now = (yieldable || replaceable) && command_in && command_order;
       end
     end
   end
 
-  assign yield_current = yieldable && start_now;
+  assign yield_current   = yieldable && start_now;
+  assign replace_current = (yieldable || replaceable) && start_now;
 
   // The MAC and the PCS act only on a gearbox load, so the start bypass is
   // shown as if the load were there. This keeps the late load off the path
@@ -244,7 +253,7 @@ module gft_tx_frame_control
     if (!current.valid) begin
       start_shown = start_now;
     end else begin
-      start_shown = yieldable_base && !current_sof_ready && start_on_yield;
+      start_shown = ((yieldable_base && !current_sof_ready) || replaceable) && start_on_yield;
     end
   end
 
@@ -359,13 +368,11 @@ module gft_tx_frame_control
                           || current_muted || end_unexpected;
 
   // Frame ends and drops
-  logic drop_current;
   logic stop_current;
   logic clear_fifo;
   logic run_muted;
   logic finishing;
 
-  assign drop_current = current.valid && current_is_order && !current_started && current_abort_hit;
   assign run_muted    = end_unexpected && current_is_order && current_committed_now;
   assign stop_current = drop_current || popped_error || (end_unexpected && !run_muted);
   assign clear_fifo   = stop_current && !start_now;
@@ -585,7 +592,7 @@ module gft_tx_frame_control
       end
     end else begin
       logic [FIFO_W:0] base_count;
-      base_count = yield_current ? '0 : fifo_count;
+      base_count = replace_current ? '0 : fifo_count;
 
       // Entry e takes the held or pushed block that the pop moves into it
       for (int e = 0; e < FIFO_DEPTH; e++) begin

@@ -326,6 +326,70 @@ async def test_abort_before_start(dut):
     finish(env)
 
 
+async def order_replaces_dropped(env, templates, rng, drop_at):
+    """Order H of 512 bytes on the wire and order A waiting behind it. With
+    drop_at given, A is aborted in that cycle and order C, on A's bank and
+    template, arrives in the same cycle. Returns the start of the run, the
+    end cycle of H and the order that went out behind H with its frame."""
+    while (env.cycle_count + 1) % 5:
+        await env.cycle()
+    frames = len(env.mac.frames)
+    reports = len(env.reports)
+    base = env.cycle_count + 1
+    ahead = Order(env, 0, 3, templates[3], 0x100, late_values(rng, templates[3]))
+    waiting = Order(env, 0, 0, templates[0], 0x300, late_values(rng, templates[0]))
+    plan = {0: dict(cmd=ahead.cmd), 10: dict(cmd=waiting.cmd)}
+    for i, value in enumerate(ahead.values):
+        plan.setdefault(2 + i, {})["late"] = (i, value)
+    plan.setdefault(2 + len(ahead.values), {})["commit"] = ahead.bank
+    behind = waiting
+    if drop_at is not None:
+        behind = Order(env, 0, 0, templates[0], 0x500, late_values(rng, templates[0]))
+        behind.bank = waiting.bank
+        behind.cmd["bank"] = waiting.bank
+        plan.setdefault(drop_at, {}).update(abort=waiting.bank, cmd=behind.cmd)
+    last = max(plan)
+    for i, value in enumerate(behind.values):
+        plan.setdefault(last + 1 + i, {})["late"] = (i, value)
+    plan.setdefault(last + 1 + len(behind.values), {})["commit"] = behind.bank
+    for step in range(max(plan) + 1):
+        if step in plan:
+            env.set(**plan[step])
+        await env.cycle()
+    await wait_frames(env, frames + 2)
+    await env.cycles(10)
+    ours = env.mac.frames[frames:]
+    assert len(ours) == 2, f"drop at {drop_at}: {len(ours)} frames"
+    assert ours[1]["end"] == "term", f"drop at {drop_at}: order behind ended {ours[1]['end']}"
+    compare_frame(ours[1]["bytes"], behind.expected(0), ignore_id=True)
+    if drop_at is not None:
+        flushed = [r for r in env.reports[reports:] if r["flushed"] and r["kind"] == ORDER]
+        assert len(flushed) == 1, f"drop at {drop_at}: flush reports {flushed}"
+    return base, ours[0]["end_cycle"] - base, ours[1]["start_cycle"] - base
+
+
+@cocotb.test()
+async def test_order_on_drop(dut):
+    """An order that arrives in the cycle the waiting order is aborted takes
+    the start that the aborted order would have had, whether that order still
+    waits behind the frame on the wire, is due to start in this cycle or has
+    its start block in the FIFO, at 25G and in every phase of the 10G loads."""
+    late = []
+    for speed_25g, phase in ((True, 0), (False, 0), (False, 1), (False, 2), (False, 3), (False, 4)):
+        env, templates = await setup(dut, seed=42 + phase, speed_25g=speed_25g, phase=phase,
+                                     layouts=[(0, 0)])
+        rng = random.Random(42 + phase)
+        _, ahead_end, start = await order_replaces_dropped(env, templates, rng, None)
+        assert start > ahead_end, "reference run"
+        for drop_at in range(ahead_end - 1, start + 1):
+            _, _, seen = await order_replaces_dropped(env, templates, rng, drop_at)
+            if seen != start:
+                late.append(f"{'25G' if speed_25g else f'10G phase {phase}'}: drop at {drop_at} "
+                            f"(frame ahead ends at {ahead_end}), start at {seen}, expected {start}")
+        finish(env)
+    assert not late, "; ".join(late)
+
+
 @cocotb.test()
 async def test_no_commit(dut):
     """Without a commit the block holding the terminate becomes an error block."""
