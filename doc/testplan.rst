@@ -700,6 +700,18 @@ Tests
        the start of a waiting order.
      - host frame past its bound under full order load
      -
+   * - ``test_host_short_10g``
+     - At 10G on an idle line with ``HOST_BOUND`` 256, a host frame of 1 to
+       24 bytes is followed at once by a 200-byte frame, with the first word
+       placed at each of the five offsets of the request pattern, in two
+       bench phases. Each frame must start within ``HOST_BOUND`` plus one
+       longest frame plus 16 cycles of the cycle it was complete, go out
+       once and in order (the short one padded to 60 bytes), and
+       ``HOST_LEVEL`` 27:16 must read 0 and ``host_tx_frame`` count 2
+       afterwards. A case that fails is followed by a new reset, because a
+       stuck host path would fail every later case.
+     - host frames of one, two and three words at 10G, every pattern offset
+     -
    * - ``test_rules_regs``
      - ``IRQ_STATUS`` keeps its bits on a write of zeros and clears them on a
        write of ones, and ``toe_host_irq`` follows ``IRQ_MASK``. An order goes
