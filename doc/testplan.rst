@@ -780,6 +780,21 @@ Tests
      - write line, commit and invalidate while an order holds the template,
        a command written while busy
      -
+   * - ``test_template_line_write``
+     - A line is written into a valid, committed 64-byte template (line 0
+       over the bytes before the late field, then line 1 beside the
+       compensation field) with no commit after it, and an order of the
+       template is armed, given its late word and committed. The order must
+       either go out with the message of the last commit, the template
+       staying valid, or be refused ``TEMPLATE`` with the ``TMPL_VALID`` bit
+       clear. The test reads which of the two Template commands states and
+       then requires that one, and accepts either while it states neither.
+       A commit then gives the sum of the written message, and the next
+       order carries it. Every frame at the peer must have valid checksums,
+       the peer's stream must be exactly the committed messages, and tshark
+       must find nothing.
+     - order after a line write and a commit
+     -
 
 Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
 top-level test yet. The outcome ``SESSION`` (drain and freeze), window probes
