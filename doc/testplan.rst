@@ -52,7 +52,11 @@ times a cycle.
        block of each late field and of the terminate character), pool
        occupancy (cells per message, per-session count against quota, free
        cells), the arm decision in its priority order, and the done outcome of
-       every accepted order.
+       every accepted order. An order's cells go back to the model at its
+       done, but the reply check counts the cells of an aborted order as
+       free for every arm from the cycle after the abort. After a late miss
+       or a missing commit, whose release has no stated cycle, it allows the
+       code with and without them.
    * - Strategy driver
      - Places arm, late words, commit and abort in exact cycles, checks the
        reply two cycles after the arm and the done against the model.
@@ -264,6 +268,19 @@ Tests
        the cycle its start block falls due. Every arm must be accepted, the
        one in the abort cycle included.
      - 25G and 10G in two phases
+     -
+   * - ``test_arm_after_abort_release``
+     - At 25G a one-cell order is armed, aborted 2 or 5 cycles later (its
+       frame has started and ends in an error block), and a one-cell order
+       is armed 0 to 4 cycles after the abort. On session 7 at
+       ``STG_QUOTA`` 1 the arm must be refused ``QUOTA`` in the abort cycle
+       and accepted from the cycle after it. With 511 cells held by
+       committed, unacknowledged messages of sessions 3 and 4 (``POOL_FREE``
+       1), the order of session 1 is aborted and the arm on session 2 must
+       be refused ``POOL`` in the abort cycle and accepted from the cycle
+       after it. ``POOL_FREE`` and ``SNAP_CELLS`` must match the model
+       afterwards.
+     - arm on the quota or the pool cell that an abort just released
      -
    * - ``test_corner_early_late_word``
      - A late word in the arm cycle or the next one, after a committed order

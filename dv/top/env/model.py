@@ -238,7 +238,8 @@ class Model:
         self.waiting_start = None
 
     # arm decision
-    def arm_code(self, session_index, template_index, busy=False, pool_free=None, snd_una=None):
+    def arm_code(self, session_index, template_index, busy=False, pool_free=None, snd_una=None, released=0):
+        """Reply code of an arm; released counts the session's cells that an abort has just returned."""
         session = self.sessions[session_index]
         template = self.templates[template_index]
         if busy:
@@ -260,7 +261,7 @@ class Model:
         free = self.pool_free if pool_free is None else pool_free
         if free < need:
             return rm.POOL
-        if session.cells + need > session.quota:
+        if session.cells - released + need > session.quota:
             return rm.QUOTA
         return rm.ACCEPT
 

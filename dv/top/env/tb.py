@@ -14,7 +14,7 @@ from cocotb.triggers import RisingEdge
 from . import pcs
 from . import regmap as rm
 from .frames import MacReceiver, PcapWriter, tshark_check, with_fcs
-from .model import Model, Order, Template
+from .model import Model, Order, Template, cells_for
 from .peer import Peer
 
 CLOCK_PS = 2560
@@ -101,6 +101,7 @@ class Testbench:
         self.tag_next = 0
         self.replies = []
         self.dones = []
+        self.recent_dones = collections.deque(maxlen=8)
         self.last_drive = {}
         self.reply_override = None
         self.busy_reason = ""
@@ -200,6 +201,7 @@ class Testbench:
         self.tx_mac.current = None
         self.tx_warmup = self.tx_blocks + 2
         self.accepted.clear()
+        self.recent_dones.clear()
         self.tx_pending.clear()
         self.frame_orders.clear()
         self.arms.clear()
@@ -614,9 +616,48 @@ class Testbench:
                 if start is None or start - 1 > cycle:
                     self.busy_reason = f"tag {other.tag} committed, start take {start}"
                     return {rm.BUSY}
-        codes = {self.model.arm_code(order.session, order.template_index)}
+        codes = self.release_codes(order, cycle)
         if busy_possible:
             codes.add(rm.BUSY)
+        return codes
+
+    def release_codes(self, order, cycle):
+        """Arm codes with the cells of orders that ended before cycle counted as free.
+
+        The model returns cells at the done, which comes up to four cycles after the outcome,
+        but cells released by an abort count as free from the cycle after the abort. A late
+        miss or missing commit is settled in its error block's load cycle, and the
+        specification gives its release no cycle, so its cells may or may not count yet."""
+        sure_pool = sure_session = maybe_pool = maybe_session = 0
+        for other in list(self.accepted) + [o for o in self.recent_dones if o.done_cycle >= cycle]:
+            if other is order:
+                continue
+            outcome, settle = self.predict_outcome(other)
+            if other.outcome is None:
+                # still held in the model: count it free if it ended before the arm
+                if outcome in (None, rm.COMMITTED) or settle is None or settle >= cycle:
+                    continue
+                sign = 1
+            else:
+                # returned in the model at its done: count it held if it ended in or after the arm cycle
+                if other.outcome == rm.COMMITTED or (settle is not None and settle < cycle):
+                    continue
+                sign = -1
+            need = sign * cells_for(other.template.length)
+            mine = need if other.session == order.session else 0
+            if outcome == rm.ABORTED and other.outcome in (None, rm.ABORTED):
+                sure_pool += need
+                sure_session += mine
+            else:
+                maybe_pool += need
+                maybe_session += mine
+        free = self.model.pool_free
+        codes = {self.model.arm_code(order.session, order.template_index, pool_free=free + sure_pool,
+                                     released=sure_session)}
+        if maybe_pool:
+            codes.add(self.model.arm_code(order.session, order.template_index,
+                                          pool_free=free + sure_pool + maybe_pool,
+                                          released=sure_session + maybe_session))
         return codes
 
     def decided_by(self, order, cycle):
@@ -731,6 +772,7 @@ class Testbench:
                           tag, cycle, rm.outcome_name(outcome), order.arm_cycle, order.late_cycles,
                           order.commit_cycle, order.abort_cycle, order.start_take, order.lane)
         order.done_cycle = cycle
+        self.recent_dones.append(order)
         if tag != order.tag:
             self.error(f"done tag {tag}, oldest accepted order has tag {order.tag}")
         expected, settle = self.predict_outcome(order)

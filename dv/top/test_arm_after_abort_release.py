@@ -1,0 +1,143 @@
+"""Arms 0 to 4 cycles after an abort, on a session at its quota and on a pool with one free cell."""
+
+import cocotb
+
+from env import regmap as rm
+from env.model import Template
+from env.tb import standard_setup, wait_done, wait_reply
+
+ONE_CELL = 0
+FOUR_CELLS = 1
+QUOTA_SESSION = 7
+FILL_SESSION = 3
+TOP_UP_SESSION = 4
+ABORTED_SESSION = 1
+ARM_SESSION = 2
+GAPS = (0, 1, 2, 3, 4)
+ABORT_AFTER_ARM = (2, 5)
+HELD_CELLS = 511
+
+
+def templates():
+    return {ONE_CELL: Template(bytes((7 * k + 3) & 0xFF for k in range(128)), [(10, 4)], 126, 0x0101),
+            FOUR_CELLS: Template(bytes((11 * k + 5) & 0xFF for k in range(512)), [], None, 0)}
+
+
+def session_config(index):
+    if index == QUOTA_SESSION:
+        return {"quota": 1}
+    if index == FILL_SESSION:
+        return {"quota": 1023, "snd_wnd": 1 << 20}
+    return {"quota": 64}
+
+
+def expected_code(gap, refusal):
+    """An abort's cells count as free from the cycle after the abort, so only the abort cycle refuses."""
+    return refusal if gap == 0 else rm.ACCEPT
+
+
+async def abort_then_arm(tb, first_session, second_session, abort_after, gap, commit_second):
+    """Arm a one-cell order, abort it abort_after cycles later and arm again gap cycles after the abort.
+
+    Returns the second order."""
+    first = tb.arm(first_session, ONE_CELL)
+    a = first.arm_cycle
+    abort_at = a + abort_after
+    tb.abort(first, at=abort_at)
+    second = tb.arm(second_session, ONE_CELL, at=abort_at + gap)
+    t = second.arm_cycle
+    tb.late(second, 0, 0x10203040 + gap, at=t + 2)
+    if commit_second:
+        tb.commit(second, at=t + 3)
+    else:
+        tb.abort(second, at=t + 5)
+    if await wait_reply(tb, first) != rm.ACCEPT:
+        tb.error(f"first arm of session {first_session} refused {rm.REPLY_NAMES[first.reply]}")
+    await tb.until(lambda: tb.cycle > t + 2, 40, "second reply")
+    outcome = await wait_done(tb, first)
+    if outcome is not None and outcome != rm.ABORTED:
+        tb.error(f"aborted order ended {rm.outcome_name(outcome)}")
+    if second.reply == rm.ACCEPT:
+        await wait_done(tb, second)
+    return second
+
+
+async def quota_case(tb, results):
+    """Session at quota 1: the aborted order's cell is the only one it may hold."""
+    for abort_after in ABORT_AFTER_ARM:
+        for gap in GAPS:
+            second = await abort_then_arm(tb, QUOTA_SESSION, QUOTA_SESSION, abort_after, gap, commit_second=True)
+            expected = expected_code(gap, rm.QUOTA)
+            label = f"quota 1, abort at a+{abort_after}, arm {gap} cycles after the abort"
+            results[label] = rm.REPLY_NAMES[second.reply]
+            if second.reply != expected:
+                tb.error(f"{label}: reply {rm.REPLY_NAMES[second.reply]} ({second.reply}), "
+                         f"expected {rm.REPLY_NAMES[expected]}")
+            elif gap:
+                tb.cover("arm on the quota an abort just released")
+            # The committed order holds the cell until the peer's ACK returns it.
+            await tb.until(lambda: tb.model.sessions[QUOTA_SESSION].cells == 0 and not tb.rx_columns,
+                           4000, "ACK of the session's order")
+            await tb.quiesce()
+
+
+async def fill_pool(tb, held):
+    """Committed, unacknowledged messages of other sessions until held cells are in use."""
+    tb.peer.ack_policy = "none"
+    while tb.model.pool_free - 4 >= 512 - held:
+        order = tb.arm(FILL_SESSION, FOUR_CELLS)
+        tb.commit(order, at=order.arm_cycle + 2)
+        if await wait_reply(tb, order) != rm.ACCEPT:
+            tb.error(f"filling arm refused {rm.REPLY_NAMES[order.reply]} with {tb.model.pool_free} cells free")
+            return
+        await tb.until(lambda: order.start_take is not None, 2000, "start of a filling order")
+    while tb.model.pool_free > 512 - held:
+        order = tb.arm(TOP_UP_SESSION, ONE_CELL)
+        tb.late(order, 0, 0x55, at=order.arm_cycle + 2)
+        tb.commit(order, at=order.arm_cycle + 2)
+        if await wait_reply(tb, order) != rm.ACCEPT:
+            tb.error(f"filling arm refused {rm.REPLY_NAMES[order.reply]} with {tb.model.pool_free} cells free")
+            return
+        await tb.until(lambda: order.start_take is not None, 2000, "start of a filling order")
+    await tb.quiesce()
+
+
+async def pool_case(tb, results):
+    """One free cell: the arm after the abort needs the cell that the abort returned."""
+    await fill_pool(tb, HELD_CELLS)
+    free = await tb.read(rm.POOL_FREE) & 0x3FF
+    results["POOL_FREE with the pool filled"] = free
+    if free != 512 - HELD_CELLS or tb.model.pool_free != free:
+        tb.error(f"POOL_FREE {free}, model {tb.model.pool_free}, expected {512 - HELD_CELLS}")
+        return
+    for abort_after in ABORT_AFTER_ARM:
+        for gap in GAPS:
+            second = await abort_then_arm(tb, ABORTED_SESSION, ARM_SESSION, abort_after, gap, commit_second=False)
+            expected = expected_code(gap, rm.POOL)
+            label = f"one cell free, abort at p+{abort_after}, arm {gap} cycles after the abort"
+            results[label] = rm.REPLY_NAMES[second.reply]
+            if second.reply != expected:
+                tb.error(f"{label}: reply {rm.REPLY_NAMES[second.reply]} ({second.reply}), "
+                         f"expected {rm.REPLY_NAMES[expected]}")
+            elif gap:
+                tb.cover("arm on the pool cell an abort just released")
+            await tb.quiesce()
+            free = await tb.read(rm.POOL_FREE) & 0x3FF
+            if free != 512 - HELD_CELLS:
+                tb.error(f"{label}: POOL_FREE {free} afterwards, expected {512 - HELD_CELLS}")
+
+
+@cocotb.test()
+async def test_arm_after_abort_release(dut):
+    tb = await standard_setup(dut, "arm_after_abort_release", seed=83, templates=templates(),
+                              sessions=(QUOTA_SESSION, ABORTED_SESSION, ARM_SESSION, FILL_SESSION, TOP_UP_SESSION),
+                              session_config=session_config)
+    results = {}
+    await quota_case(tb, results)
+    await tb.check_snapshot(QUOTA_SESSION)
+    await pool_case(tb, results)
+    for index in (ABORTED_SESSION, ARM_SESSION):
+        await tb.check_snapshot(index)
+    tb.record(replies=results)
+    tb.check_streams()
+    tb.finish()
