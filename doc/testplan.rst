@@ -269,6 +269,21 @@ Tests
        one in the abort cycle included.
      - 25G and 10G in two phases
      -
+   * - ``test_abort_rearm``
+     - A committed 96-byte order is on the wire and a 64-byte order of the
+       same session waits behind it. In cycle t the waiting order is aborted
+       and a 64-byte order in the same start lane is armed, with t from 6
+       cycles before to 6 cycles after the load of the terminate block
+       ahead, and the frame ahead armed at each of the five offsets of the
+       request pattern. The new order's start block must be taken exactly at
+       the later of the first take cycle at or after t+2 (t+2 at 25G) and
+       the take of the first block the gap rule allows after the last frame
+       before it, which is the aborted frame when its start block was
+       already loaded. At 10G, where the gap rule does not bind, that is no
+       later than three cycles after the first take cycle at or after t.
+     - order armed in the abort cycle of a waiting order, dropped or
+       started
+     -
    * - ``test_arm_after_abort_release``
      - At 25G a one-cell order is armed, aborted 2 or 5 cycles later (its
        frame has started and ends in an error block), and a one-cell order

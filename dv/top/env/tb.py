@@ -417,6 +417,16 @@ class Testbench:
             self._tx_frame(frame)
 
     def _tx_start(self, index, cycle, column):
+        # An order aborted before its start block was loaded is dropped, even if its done
+        # has not come yet, so this start belongs to an order behind it.
+        while self.tx_pending:
+            head = self.tx_pending[0]
+            if head.frame_start is not None or head.abort_cycle is None or head.abort_cycle > cycle - 2:
+                break
+            if self.predict_outcome(head)[0] != rm.ABORTED:
+                break
+            self.tx_pending.popleft()
+            head.dropped = True
         if self.tx_pending and cycle >= self.tx_pending[0].arm_cycle + 2:
             order = self.tx_pending.popleft()
             order.frame_start = index
