@@ -125,6 +125,16 @@ frame behind an error block at 25G started in lane 4 of the third block after
 it, where lane 0 was already allowed. Orders, retransmissions and pure ACKs
 fix their lane at the grant as before.
 
+Once ready, a host frame stays ready until its start block is loaded or the
+frame is stopped. The block builder can take a frame of up to three words
+whole before that load, for example at 10G while the start block waits for a
+request, and the slow path offers the words of a longer frame without a gap,
+so the fetch register running empty never holds the start back. A
+retransmission is ready once its first pool lines are in. It cannot lose them
+before its start, because its first payload chunk lies in block 7 or later,
+beyond the four pre-blocks of the FIFO. The frame builder checker asserts that
+no frame loses its ready state before its start block is loaded.
+
 The MAC counts the blocks of the frame on the wire. Pre-block 191, the 192nd
 counting the start, must be the frame's last. If it is not, the MAC loads an
 error block instead, ends the frame and counts ``mac_tx_oversize``. The frame
@@ -270,13 +280,28 @@ frame builder's later flush report of that order is passed over.
 
 An arm in the abort cycle itself is accepted too, and its order command
 reaches the frame builder in the cycle the registered abort does. The frame
-builder then drops the waiting order and puts the new one in the waiting slot
-in the same cycle. The new order may get the dropped order's late bank, which
-is safe because no block of the dropped order was loaded and any pre-blocks
-it built are cleared. The frame builder checker allows exactly this meeting and
-asserts that the new order holds the waiting slot in the next cycle. If the
-dropped order was due to start in that cycle, the new order starts one cycle
-later than on an idle line.
+builder drops the waiting order and puts the new one in its place in that same
+cycle. An order still waiting behind the frame on the wire is replaced in the
+waiting slot. An order that already holds the current slot, with its start
+block in the FIFO waiting for the gap or a 10G request, is replaced there, the
+way an order replaces a yielding non-order frame: the FIFO is cleared, the new
+start block is pushed, and the start bypass can show it in the same cycle. The
+new order therefore starts at the block the dropped one would have used. Only a
+frame granted past its bound and waiting behind the dropped order goes first.
+The new order may get the dropped order's late bank, which is safe because no
+block of the dropped order was loaded and any pre-blocks it built are cleared.
+The frame builder checker allows exactly this meeting, asserts that the new
+order holds the waiting or the current slot in the next cycle, and that it
+takes the start in the cycle of the drop when it replaces the current order.
+
+Note that the pool copy tells orders apart by a one-bit tag that flips at each
+order start, so the replacing order gets the tag of the committed order before
+the dropped one. The last chunks of that order leave the copy queue by the end
+of the third cycle after its terminate block is loaded, and the replacing order
+cannot be flushed before the fourth (the dropped order enters the current slot
+one cycle after it, is dropped a cycle later at the earliest, and an abort of
+the new order reaches the frame builder two cycles after its command), so the
+flush never takes a chunk of the committed order.
 
 Retransmit pool
 ---------------
