@@ -416,7 +416,11 @@ applied between packets, once nothing of the feed is being cut through.
      - ``expected`` takes the value of ``CMD_VALUE``. Stored packets are freed
        and the gap closed without a marker.
    * - ``LEARN``
-     - The first good data packet sets ``expected`` to its sequence number.
+     - The next data packet that comes while nothing of the feed is being
+       cut through sets ``expected`` to its sequence number. Learning ends
+       when a packet of the feed is routed to the store, whether or not it
+       gets cells, or when a cut-through packet ends good. So only a packet
+       cut through that ends bad lets the next one set ``expected`` again.
        Stored packets are freed and the gap closed without a marker.
 
 Host ports

@@ -284,7 +284,8 @@ returns 1, the half that belongs with the value already read.
      - the feed has seen its session end.
    * - 2
      - ``LEARNING``
-     - a ``LEARN`` command waits for the first good data packet.
+     - a ``LEARN`` command has been applied and learning has not ended
+       (see ``LEARN`` under Host commands).
    * - 3
      - ``COMMAND_PENDING``
      - a command has been taken and not yet applied.

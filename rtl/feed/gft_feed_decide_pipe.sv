@@ -331,6 +331,9 @@ module gft_feed_decide_pipe
             end else if (!store_decide_init_done) begin
               events.decide_no_cells = 1'b1;
             end else begin
+              // The packet is judged at its end against this expected, so
+              // no later header may learn again
+              next_state.learning = 1'b0;
               alloc.valid = 1'b1;
               alloc.line = event_in.line;
               alloc.feed = event_in.feed;

@@ -191,7 +191,14 @@ routes" and "Gaps and recovery", made exact as follows.
 * Learning. While learning with nothing in flight, a data packet sets
   ``expected`` and ``claim_end`` to its ``seq`` and then takes the rules
   without the duplicate check. Learning ends at the first rise of
-  ``expected`` (good CUT verdict, delivery or lost gap).
+  ``expected`` (good CUT verdict, delivery or lost gap) and in every route
+  decision that asks the store for cells. A stored packet is judged at its
+  stored pulse against the ``expected`` in force then, so no later header
+  may move it. For example, with the output full, [3, +2) learns 3 and is
+  stored, and [5, +3) is then stored behind it. Had [5, +3) learned again,
+  [3, +2) would have been freed as a duplicate at its end. A cut-through
+  packet that ends bad keeps the feed learning only if nothing of the feed
+  went to the store while it was in flight.
 * Store refusal. The packet is dropped and counts ``decide_no_cells``. If the
   feed had a gap open or the packet lay above ``expected``, and the store
   refused at the quota or for too few free cells (``refuse_quota`` or
@@ -405,6 +412,11 @@ readback.
        request out.
    * - ``test_learn``
      - Learning through a bad and a good packet.
+   * - ``test_learn_stored``, ``test_learn_refused``,
+       ``test_learn_stored_behind_cut``
+     - The learned packet stored with the next header before its stored
+       pulse, refused by the store, and cut through with a later packet
+       stored before it ends bad.
    * - ``test_standby_must_cover_expected``, ``test_standby_joins_held``
      - The two model findings.
    * - ``test_chains_while_in_flight``

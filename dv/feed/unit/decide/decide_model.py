@@ -174,6 +174,7 @@ class RuleModel:
             return result
         result.route = None
         result.alloc = True
+        state.learning = False
         result.covers_expected = learn or seq <= state.expected < end
         record.route = STORE
         record.lose = not learn and (state.gap != GAP_NONE or seq > state.expected)

@@ -507,6 +507,73 @@ async def test_learn(dut):
     run.compare()
 
 
+@watchdog(40000)
+async def test_learn_stored(dut):
+    """A learned packet routed to the store ends learning, so the next header does not learn
+    again and the stored packet is delivered."""
+    bench, run = await start(dut)
+    await run.enable(2, 1)
+    await run.host(2, CMD_LEARN)
+    bench.strategy.next[2] = 3
+    bench.output.block_cut = True
+
+    # Both headers come before the first packet is stored
+    first = Packet(2, 3, 2)
+    second = Packet(2, 5, 3)
+    assert await run.ask(0, first) == STORE
+    assert await run.ask(1, second) == STORE
+    await run.end(0, first)
+    await run.end(1, second)
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.next[2] == 8
+    assert bench.state(2)["learning"] == 0
+    bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_learn_refused(dut):
+    """A learned packet that the store refuses still sets expected, and its range is filled."""
+    bench, run = await start(dut)
+    await run.enable(2, 1)
+    await run.host(2, CMD_LEARN)
+    bench.strategy.next[2] = 20
+    bench.output.block_cut = True
+    bench.store.refuse = lambda request: "quota"
+    assert await run.send(0, Packet(2, 20, 2)) == DROP
+    bench.store.refuse = None
+    bench.output.block_cut = False
+    assert await run.send(0, Packet(2, 22, 3)) == STORE
+    assert bench.state(2)["gap"] == GAP_WAIT
+    assert await run.send(1, Packet(2, 20, 2)) == CUT
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.next[2] == 25
+    assert not bench.strategy.gaps[2]
+    bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_learn_stored_behind_cut(dut):
+    """A packet stored while the learned one is cut through ends learning, so a bad cut keeps
+    expected and the range is filled by the other line."""
+    bench, run = await start(dut)
+    await run.enable(2, 1)
+    await run.host(2, CMD_LEARN)
+    bench.strategy.next[2] = 40
+    cut = Packet(2, 40, 3)
+    assert await run.ask(0, cut) == CUT
+    assert await run.send(1, Packet(2, 43, 2)) == STORE
+    await run.end(0, cut, good=False)
+    assert await run.send(0, Packet(2, 45, 1)) == STORE
+    assert await run.send(1, Packet(2, 40, 3)) == CUT
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.next[2] == 46
+    assert not bench.strategy.gaps[2]
+    bench.check_store_empty()
+
+
 @watchdog(200000)
 async def test_random_traffic(dut):
     """Random loss, bad packets, skew, heartbeats, refusals and backpressure on three feeds."""
