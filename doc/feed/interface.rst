@@ -394,6 +394,16 @@ sends a session-end marker with the packet's sequence number
 (``DECIDE_SESSION_END``) and raises ``IRQ_STATUS.SESSION_END``. The feed takes
 no more packets until the host enables it again.
 
+Every message below the session end's sequence number is delivered or covered
+by a gap marker before the session-end marker. A packet being cut through and
+a front chain finish first, and an open gap, like any messages still missing
+just below the end, is declared lost at once without a request, so its gap
+marker comes ahead of the held chain above it. For example, with messages 1
+and 2 delivered, [3, +2) lost and [5, +2) held, a session end at 7 gives a gap
+marker for 3 and 4, messages 5 and 6, and the session-end marker. A packet
+that is stored only after the marker is freed. A feed that is still learning
+sends the marker alone. A host command waits until the marker has been sent.
+
 Host commands
 -------------
 

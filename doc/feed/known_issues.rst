@@ -82,8 +82,9 @@ Features not built and weaknesses
      - Reason
    * - A feed's last packet freed as not adjacent
      - A stored packet that fits neither chain is freed and found again only
-       by a later packet or heartbeat. If it is the last packet of a feed and
-       no heartbeat follows, the stream stops before it with no gap marker.
+       by a later packet, heartbeat or session end. If it is the last packet
+       of a feed and none of these follows, the stream stops before it with
+       no gap marker.
    * - Route answer at its limit
      - The worst-case route answer comes exactly 12 cycles after the request
        (an earlier event of the feed, the other line's request for the same

@@ -155,7 +155,7 @@ module gft_feed_decide
   assign out_used_wide   = (DECIDE_OUT_LEVEL_W + 1)'(out_level) + (DECIDE_OUT_LEVEL_W + 1)'(out_reserved);
   assign chain_used_wide = (DECIDE_CHAIN_LEVEL_W + 1)'(chain_level)
       + (DECIDE_CHAIN_LEVEL_W + 1)'(chain_reserved);
-  assign room_verdict_end = 32'(out_used_wide) + 2 <= DECIDE_OUT_DEPTH
+  assign room_verdict_end = 32'(out_used_wide) + 1 <= DECIDE_OUT_DEPTH
       && 32'(chain_used_wide) + 3 <= DECIDE_CHAIN_DEPTH;
   assign room_verdict = 32'(chain_used_wide) + 3 <= DECIDE_CHAIN_DEPTH;
   assign room_stored = 32'(chain_used_wide) + 2 <= DECIDE_CHAIN_DEPTH;
@@ -177,7 +177,8 @@ module gft_feed_decide
     logic waiting;
 
     assign waiting = !feed_table[feed].in_flight && !feed_table[feed].front.valid;
-    assign host_ready[feed] = command_pending_q[feed] && !feed_table[feed].in_flight && room_host;
+    assign host_ready[feed] = command_pending_q[feed] && !feed_table[feed].in_flight
+        && !feed_table[feed].end_due && room_host;
     assign lost_ready[feed] = lost_pending_q[feed] && waiting && room_one_out;
     assign timer_ready[feed] = feed_table[feed].gap != GFT_FEED_GAP_NONE && timer_zero[feed]
         && waiting && room_one_out && request_free;

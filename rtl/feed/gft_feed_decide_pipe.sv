@@ -69,7 +69,7 @@ module gft_feed_decide_pipe
   function automatic logic [1:0] out_need(decide_event_t event_in);
     if (!event_in.valid) return 2'd0;
     case (event_in.kind)
-      DECIDE_EV_VERDICT: return (event_in.pkt_kind == GFT_FEED_PKT_END) ? 2'd2 : 2'd0;
+      DECIDE_EV_VERDICT: return (event_in.pkt_kind == GFT_FEED_PKT_END) ? 2'd1 : 2'd0;
       DECIDE_EV_DELIVER, DECIDE_EV_TIMER, DECIDE_EV_LOST: return 2'd1;
       default: return 2'd0;
     endcase
@@ -224,6 +224,8 @@ module gft_feed_decide_pipe
     logic                                   progress;
     logic                                   progress_closes;
     logic                                   declare_lost;
+    logic                                   drain;
+    logic                                   send_end;
     logic                                   join_reach;
     logic            [  GFT_FEED_SEQ_W-1:0] join_end;
     logic                                   front_kept;
@@ -267,6 +269,8 @@ module gft_feed_decide_pipe
     progress = 1'b0;
     progress_closes = 1'b0;
     declare_lost = 1'b0;
+    drain = 1'b0;
+    send_end = 1'b0;
     join_reach = 1'b0;
     join_end = state.front_end;
     front_kept = 1'b0;
@@ -401,39 +405,28 @@ module gft_feed_decide_pipe
             end else begin
               events.decide_session_end = 1'b1;
               next_state.ended          = 1'b1;
-              next_state.gap            = GFT_FEED_GAP_NONE;
-              next_state.tries          = '0;
-              next_state.heartbeat_end  = '0;
-              heartbeat_above           = 1'b0;
-              if (state.front.valid && !state.in_flight) begin
-                out_main.valid       = 1'b1;
-                out_main.op          = GFT_FEED_OUT_CHAIN;
-                out_main.feed        = event_in.feed;
-                out_main.seq         = state.expected;
-                out_main.head        = state.front.head;
-                out_main.tail        = state.front.tail;
-                out_main.cells       = state.front.cells;
-                next_state.expected  = state.front_end;
-                next_state.claim_end = state.front_end;
-              end else if (state.front.valid) begin
-                chain_front = chain_free(event_in.feed, state.front);
+              next_state.end_due        = 1'b1;
+              next_state.heartbeat_end  = event_in.seq;
+              heartbeat_above           = !compare.seq_le_expected;
+
+              // An open gap now runs to the end, held start permitting
+              if (state.gap != GFT_FEED_GAP_NONE) begin
+                next_state.gap_end = event_in.seq;
+                timer_load         = 1'b1;
               end
-              if (state.held.valid) chain_held = chain_free(event_in.feed, state.held);
-              if (state.standby.valid) chain_standby = chain_free(event_in.feed, state.standby);
-              next_state.front.valid   = 1'b0;
-              next_state.held.valid    = 1'b0;
-              next_state.standby.valid = 1'b0;
-              out_end.valid            = 1'b1;
-              out_end.op               = GFT_FEED_OUT_END;
-              out_end.feed             = event_in.feed;
-              out_end.seq              = event_in.seq;
+
+              // Nothing owed below the end, so the marker goes now
+              if (!state.in_flight && !state.front.valid && !state.held.valid
+                  && (compare.seq_le_expected || state.learning)) begin
+                send_end = 1'b1;
+              end
             end
           end
         end
 
         // A stored packet that ended good
         DECIDE_EV_STORED: begin
-          if (!state.enabled || state.ended) begin
+          if (!state.enabled || (state.ended && !state.end_due)) begin
             chain_standby = chain_free(event_in.feed, packet);
           end else if (compare.end_le_expected
                        || (state.front.valid && compare.end_le_front_end)
@@ -516,7 +509,9 @@ module gft_feed_decide_pipe
         DECIDE_EV_TIMER: begin
           if (state.gap != GFT_FEED_GAP_NONE && s3_timer_zero_q && !state.in_flight
               && !state.front.valid) begin
-            if ((state.gap == GFT_FEED_GAP_WAIT && regs_decide_cfg.request_tries != '0)
+            if (state.end_due) begin
+              drain = 1'b1;
+            end else if ((state.gap == GFT_FEED_GAP_WAIT && regs_decide_cfg.request_tries != '0)
                 || (state.gap == GFT_FEED_GAP_REQUEST && state.tries < regs_decide_cfg.request_tries)) begin
               request.valid = 1'b1;
               request.feed = event_in.feed;
@@ -537,12 +532,15 @@ module gft_feed_decide_pipe
 
         // Store refusal while a gap was open
         DECIDE_EV_LOST: begin
-          declare_lost = state.gap != GFT_FEED_GAP_NONE && !state.in_flight && !state.front.valid;
+          drain = state.end_due && state.gap != GFT_FEED_GAP_NONE && !state.in_flight
+              && !state.front.valid;
+          declare_lost = !state.end_due && state.gap != GFT_FEED_GAP_NONE && !state.in_flight
+              && !state.front.valid;
         end
 
         // Host command, once nothing of the feed is in flight
         DECIDE_EV_HOST: begin
-          if (state.in_flight) begin
+          if (state.in_flight || state.end_due) begin
             done_retry = 1'b1;
           end else begin
             case (event_in.cmd)
@@ -578,6 +576,28 @@ module gft_feed_decide_pipe
 
         default: ;
       endcase
+
+      // Session end drain: the gap below the end is lost at once, then the marker
+      if (drain) begin
+        if (!state.held.valid && (compare.gap_end_le_claim_end || state.learning)) begin
+          send_end = 1'b1;
+        end else begin
+          declare_lost = 1'b1;
+        end
+      end
+
+      if (send_end) begin
+        out_end.valid            = 1'b1;
+        out_end.op               = GFT_FEED_OUT_END;
+        out_end.feed             = event_in.feed;
+        out_end.seq              = next_state.heartbeat_end;
+        next_state.end_due       = 1'b0;
+        next_state.gap           = GFT_FEED_GAP_NONE;
+        next_state.tries         = '0;
+        next_state.heartbeat_end = '0;
+        heartbeat_above          = 1'b0;
+        timer_load               = 1'b0;
+      end
 
       // Front chain reaches the held chain
       if (join_reach) begin
@@ -630,17 +650,25 @@ module gft_feed_decide_pipe
         next_state.gap_end = next_state.held_start;
       end
 
-      // Gap opens on a held chain or a heartbeat above expected, with nothing ahead
+      // A learning feed owes nothing below a session end
+      if (next_state.end_due && next_state.learning) heartbeat_above = 1'b0;
+
+      // Gap opens on a held chain or a heartbeat above expected, with nothing
+      // ahead. Before a session end's marker an empty gap opens too, so that
+      // its timer event sends the marker.
       if (next_state.gap == GFT_FEED_GAP_NONE && !next_state.front.valid && !next_state.in_flight
-          && (next_state.held.valid || heartbeat_above)) begin
+          && (next_state.held.valid || heartbeat_above || next_state.end_due)) begin
         next_state.gap         = GFT_FEED_GAP_WAIT;
         next_state.gap_end     = next_state.heartbeat_end;
         next_state.tries       = '0;
         timer_load             = 1'b1;
         timer_load_value       = regs_decide_cfg.gap_wait;
-        events.decide_gap_open = 1'b1;
+        events.decide_gap_open = next_state.held.valid || heartbeat_above;
         if (next_state.held.valid) next_state.gap_end = next_state.held_start;
       end
+
+      // After a session end no gap waits
+      if (next_state.end_due) timer_load_value = '0;
     end
   end
 

@@ -51,6 +51,7 @@ package gft_feed_decide_pkg;
     logic                        enabled;
     logic                        ended;
     logic                        learning;
+    logic                        end_due;
     logic                        in_flight;
     logic                        flight_line;
     decide_chain_t               front;

@@ -74,7 +74,7 @@ may push.
      - 0
      - always (a CUT needs an empty output queue at stage 3)
    * - Verdict
-     - 2 (session end), else 0
+     - 1 (session end), else 0
      - 3
      - its route was CUT, or a good heartbeat or session end
    * - Stored pulse
@@ -84,7 +84,7 @@ may push.
    * - Host command
      - 0
      - 3
-     - nothing of the feed in flight
+     - nothing of the feed in flight and no session-end marker due
    * - Lost gap
      - 1
      - 0
@@ -144,9 +144,10 @@ Feed table
    * - Field
      - Reset
      - Meaning
-   * - ``enabled``, ``ended``, ``learning``
+   * - ``enabled``, ``ended``, ``learning``, ``end_due``
      - 0
-     - Host and session-end state.
+     - Host and session-end state. ``end_due`` is set from a session end
+       until its marker is pushed.
    * - ``expected``, ``claim_end``
      - 1
      - First message not yet delivered, end of the range being cut through.
@@ -168,7 +169,8 @@ Feed table
    * - ``heartbeat_end``
      - 0
      - Highest good heartbeat ``seq`` seen since the last host command or
-       session end.
+       session end. While ``end_due`` is set it holds the session end's
+       ``seq``.
 
 The gap timers and the pending host commands and lost-gap marks sit beside
 the table, so the tick and the register port never write an entry.
@@ -209,7 +211,8 @@ routes" and "Gaps and recovery", made exact as follows.
   found later like any other loss.
 * Before the store's initialization ends, a packet that would be stored is
   dropped without asking and counts ``decide_no_cells``.
-* Stored pulse, in this order: a disabled or ended feed frees the packet. A
+* Stored pulse, in this order: a disabled feed, or an ended one with no
+  marker due, frees the packet. A
   duplicate is freed. A packet that covers ``expected`` and ends inside the
   range in flight becomes the standby (freed if one exists). A packet inside
   the range in flight that does not cover ``expected`` is freed and counted
@@ -232,16 +235,34 @@ routes" and "Gaps and recovery", made exact as follows.
   there, the gap rule below opens the gap to ``heartbeat_end``. For example,
   with a front chain up to 15 waiting for the output and a heartbeat at 20,
   the delivery of the chain opens the gap ``[15, 20)`` in the same decision.
-* Session end (good, feed enabled). The feed is marked ended. A front chain
-  is delivered first (CHAIN, then END in the same decision) when nothing is in
-  flight, and freed otherwise. Held and standby chains are freed and the gap
-  and ``heartbeat_end`` are cleared. No gap marker covers messages between ``expected`` and the end's
-  ``seq``.
+* Session end (good, feed enabled). The feed is marked ended, so routes
+  drop from now on, and ``end_due`` is set with the end's ``seq`` in
+  ``heartbeat_end``. When nothing is in flight, there is no front or held
+  chain and ``expected`` has reached the end (or the feed is learning), END
+  is pushed at once and ``end_due`` cleared. Otherwise the feed drains
+  through its ordinary events, which keep every chain: the verdict of the
+  packet in flight, deliveries of the front chain and gap timer events. While
+  ``end_due`` is set the timer is loaded with 0 wherever it would be loaded,
+  an open gap without a held chain runs to the end's ``seq``, and the gap
+  rule below also opens an empty gap at the end, so the timer event comes
+  next. Such a timer event, or a lost-gap event, sends no request. It
+  declares the gap lost when ``expected`` is below ``gap_end``, and otherwise
+  pushes END and clears ``end_due``, the gap and ``heartbeat_end``. A learning feed
+  owes nothing below the end, so its gap goes straight to END. For example,
+  with [3, +2) missing, [5, +2) held and the end at 7, the end's decision
+  only reloads the timer, the timer event sends GAP for 3 and 4 and makes
+  the held chain the front chain, the delivery sends CHAIN and opens the
+  empty gap at 7, and the next timer event sends END. Each of these pushes
+  one output command, so no event needs more room than before. Host
+  commands wait while ``end_due`` is set, because a command that freed the
+  chains and cleared ``heartbeat_end`` would lose the end's ``seq``.
 * Gaps. A gap opens when a decision leaves no gap, no front chain and
   nothing in flight, and either a held chain (``gap_end = held_start``) or
   ``heartbeat_end`` above ``expected`` (``gap_end = heartbeat_end``). Stage 2
   compares ``heartbeat_end`` with each value that ``expected`` can take in
-  stage 3, so stage 3 only selects a bit. While a held chain
+  stage 3, so stage 3 only selects a bit. With ``end_due`` set an empty gap
+  also opens (see the session end), and it does not count
+  ``decide_gap_open``. While a held chain
   exists, ``gap_end`` follows its start. The timer counts only while the feed
   has a gap, nothing in flight and no front chain. A rise of ``expected``
   closes a gap it reaches (``decide_gap_filled``) or puts it back to WAIT with
@@ -250,12 +271,15 @@ routes" and "Gaps and recovery", made exact as follows.
 * Timer expiry. WAIT sends attempt 0 and goes to REQUEST. REQUEST sends the
   next attempt while ``tries < REQUEST_TRIES`` and otherwise declares the gap
   lost. With ``REQUEST_TRIES`` of 0 the gap is lost at the end of the wait.
-  The request count is ``min(gap_end - expected, REQUEST_MAX)``.
+  The request count is ``min(gap_end - expected, REQUEST_MAX)``. With a
+  session-end marker due the expiry acts as the session end describes.
 * Lost gap. GAP command from ``expected`` for ``gap_end - expected``
   messages, ``expected = claim_end = gap_end``, and a held chain becomes the
   front chain.
 * Host commands. One command per feed waits, ``decide_regs_cmd_ready`` is low
   while that feed's command waits, and a NONE command is taken and ignored.
+  A command is applied once nothing of the feed is in flight and no
+  session-end marker is due.
   ENABLE sets ``enabled`` and clears ``ended`` and leaves the chains.
   DISABLE, SET_EXPECTED and LEARN free all three chains and clear the gap and
   ``heartbeat_end``. ``enabled`` is 0 after reset.
@@ -406,7 +430,14 @@ readback.
    * - ``test_session_checks``
      - Session mismatch with its pulse, disabled feed.
    * - ``test_session_end``
-     - End marker, ended feed drops, enable again.
+     - End marker after the gap marker and the held chain, ended feed drops,
+       enable again.
+   * - ``test_session_end_over_gap``
+     - A session end over an open gap with a held chain, no request.
+   * - ``test_session_end_drains``
+     - A session end with a standby copy used after it, with a packet in
+       flight, front and held chains and a loss just below the end while a
+       host command waits, and on a learning feed.
    * - ``test_host_commands``
      - Every command with a packet in flight, with a waiting gap and with a
        request out.

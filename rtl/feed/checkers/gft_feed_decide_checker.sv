@@ -143,6 +143,10 @@ module gft_feed_decide_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         feed_table[feed].held.valid && feed_table[feed].gap != GFT_FEED_GAP_NONE
         |-> feed_table[feed].gap_end == feed_table[feed].held_start);
+
+    a_end_due_ended :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        feed_table[feed].end_due |-> feed_table[feed].ended && feed_table[feed].enabled);
   end
 
 endmodule

@@ -159,6 +159,11 @@ class Strategy:
         self.gaps[feed].append((start, count))
         self.next[feed] = start + count
 
+    def end(self, feed, seq):
+        assert seq == self.next[feed], \
+            f"feed {feed}: session end at {seq}, strategy expects {self.next[feed]}"
+        self.ends[feed].append(seq)
+
 
 class Output:
     """Output unit: takes commands in order, cuts live packets through and reads chains."""
@@ -197,7 +202,7 @@ class Output:
         elif command["op"] == OUT_GAP:
             bench.strategy.gap(command["feed"], command["seq"], command["count"])
         elif command["op"] == OUT_END:
-            bench.strategy.ends[command["feed"]].append(command["seq"])
+            bench.strategy.end(command["feed"], command["seq"])
 
     def cut_end(self, line, packet, good):
         command = self.live[line]

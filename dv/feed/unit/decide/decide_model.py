@@ -88,6 +88,7 @@ class Feed:
     enabled: bool = False
     ended: bool = False
     learning: bool = False
+    end_due: bool = False
     expected: int = 1
     claim_end: int = 1
     in_flight: bool = False
@@ -243,19 +244,12 @@ class RuleModel:
             if record.seq > state.expected and state.held is None and state.gap != GAP_NONE:
                 state.gap_end = max(state.gap_end, record.seq)
         else:
+            # The end's sequence number waits in heartbeat_end until its marker is out
             self.count("decide_session_end")
-            state.ended = True
-            state.gap, state.tries, state.heartbeat_end = GAP_NONE, 0, 0
-            if state.front is not None and not state.in_flight:
-                result.out.append((OUT_CHAIN, record.feed, state.expected))
-                state.expected = state.claim_end = state.front.end
-            elif state.front is not None:
-                result.freed.append(state.front)
-            for chain in (state.held, state.standby):
-                if chain is not None:
-                    result.freed.append(chain)
-            state.front = state.held = state.standby = None
-            result.out.append((OUT_END, record.feed, record.seq))
+            state.ended = state.end_due = True
+            state.heartbeat_end = record.seq
+            if state.gap != GAP_NONE:
+                state.gap_end = record.seq
         self.after(record.feed, result)
         return result
 
@@ -268,7 +262,7 @@ class RuleModel:
         state = self.feeds[record.feed]
         seq, end = record.seq, record.end
         packet = Chain([head], seq, end)
-        if not state.enabled or state.ended:
+        if not state.enabled or (state.ended and not state.end_due):
             result.freed.append(packet)
         elif (end <= state.expected
               or (state.front is not None and end <= state.front.end)
@@ -328,9 +322,11 @@ class RuleModel:
         state = self.feeds[feed]
         if state.held is not None and state.gap != GAP_NONE:
             state.gap_end = state.held.start
-        # A heartbeat seen above expected is remembered until the feed gets there
+        # A heartbeat seen above expected is remembered until the feed gets there.
+        # A learning feed owes nothing below a session end.
+        above = state.heartbeat_end > state.expected and not (state.end_due and state.learning)
         if (state.gap == GAP_NONE and state.front is None and not state.in_flight
-                and (state.held is not None or state.heartbeat_end > state.expected)):
+                and (state.held is not None or above)):
             end = state.held.start if state.held is not None else state.heartbeat_end
             state.gap, state.gap_end, state.tries = GAP_WAIT, end, 0
             self.count("decide_gap_open")
@@ -345,6 +341,21 @@ class RuleModel:
             state.expected = state.claim_end = new_expected
             self.progress(state, new_expected, result)
             self.after(feed, result)
+        elif state.end_due and not state.in_flight and state.front is None:
+            self.drain(feed, result)
+
+    def drain(self, feed, result):
+        """After a session end, each gap below it is lost at once, then the end marker goes."""
+        state = self.feeds[feed]
+        end = state.heartbeat_end
+        if state.held is None and (state.learning or end <= state.expected):
+            result.out.append((OUT_END, feed, end))
+            state.end_due = False
+            state.gap, state.tries, state.heartbeat_end = GAP_NONE, 0, 0
+            return
+        state.gap_end = state.held.start if state.held is not None else end
+        self.declare_lost(feed, result)
+        self.after(feed, result)
 
     def declare_lost(self, feed, result):
         state = self.feeds[feed]

@@ -451,6 +451,77 @@ async def test_session_end(dut):
     bench.check_store_empty()
 
 
+@watchdog(40000)
+async def test_session_end_over_gap(dut):
+    """A session end over an open gap sends its gap marker, then the held chain, then the end."""
+    bench, run = await start(dut)
+    await run.enable(0, 1)
+    assert await run.send(0, Packet(0, 1, 2)) == CUT
+    assert await run.send(0, Packet(0, 5, 2)) == STORE
+    assert await run.send(1, Packet(0, 5, 2)) == DROP
+    assert bench.state(0)["gap"] == GAP_WAIT
+    await bench.cycles(200)
+    assert await run.send(0, Packet(0, 7, 0xFFFF, kind=END)) == DROP
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.gaps[0] == [(3, 2)]
+    assert bench.strategy.ends[0] == [7]
+    assert bench.state(0)["ended"] == 1
+    assert bench.state(0)["gap"] == GAP_NONE
+    assert not bench.requests
+    bench.check_store_empty()
+
+
+@watchdog(60000)
+async def test_session_end_drains(dut):
+    """A session end that finds a packet in flight, a standby copy, front and held chains, a loss
+    before the end or a learning feed: everything below the end comes out before its marker."""
+    bench, run = await start(dut)
+
+    # Standby copy used after the end, when the cut copy ends bad
+    await run.enable(1, 10)
+    cut = Packet(1, 10, 3)
+    assert await run.ask(0, cut) == CUT
+    assert await run.send(1, Packet(1, 10, 3)) == STORE
+    assert bench.state(1)["standby"] == 1
+    assert await run.send(1, Packet(1, 13, 0xFFFF, kind=END)) == DROP
+    await run.end(0, cut, good=False)
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.ends[1] == [13]
+
+    # Packet in flight, front and held chains and a loss before the end. A host command given
+    # while the end drains waits for its marker.
+    await run.enable(3, 10)
+    cut = Packet(3, 10, 2)
+    assert await run.ask(0, cut) == CUT
+    assert await run.send(1, Packet(3, 10, 5)) == STORE
+    assert await run.send(1, Packet(3, 18, 2)) == STORE
+    assert bench.state(3)["front"] == 1
+    assert bench.state(3)["held"] == 1
+    assert await run.send(1, Packet(3, 22, 0xFFFF, kind=END)) == DROP
+    bench.host(3, CMD_SET_EXPECTED, 100)
+    await run.end(0, cut, good=False)
+    await bench.host_done()
+    await bench.settle()
+    run.take(run.model.host(3, CMD_SET_EXPECTED, 100))
+    run.compare()
+    assert bench.strategy.gaps[3] == [(15, 3), (20, 2)]
+    assert bench.strategy.ends[3] == [22]
+    assert bench.state(3)["expected"] == 100
+
+    # A learning feed owes nothing below the end
+    await run.enable(4, 10)
+    await run.host(4, CMD_LEARN)
+    bench.strategy.next[4] = 50
+    assert await run.send(0, Packet(4, 50, 0xFFFF, kind=END)) == DROP
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.ends[4] == [50]
+    assert not bench.strategy.gaps[4]
+    bench.check_store_empty()
+
+
 @watchdog(60000)
 async def test_host_commands(dut):
     """Every host command in every feed state: idle, in flight, held with a gap, requested."""
@@ -722,14 +793,17 @@ async def test_chains_while_in_flight(dut):
     assert await run.send(0, Packet(0, 25, 15)) == CUT
     assert bench.state(0)["held"] == 0
 
-    # Session end with a packet in flight and a front chain
+    # Session end with a packet in flight and a front chain, which is kept for the end
     cut = Packet(0, 40, 2)
     assert await run.ask(0, cut) == CUT
     assert await run.send(1, Packet(0, 40, 5)) == STORE
     assert bench.state(0)["front"] == 1
     assert await run.send(1, Packet(0, 60, 0xFFFF, kind=END)) == DROP
-    assert bench.state(0)["front"] == 0
+    assert bench.state(0)["front"] == 1
     await run.end(0, cut)
+    await bench.settle()
+    assert bench.strategy.gaps[0] == [(45, 15)]
+    assert bench.strategy.ends[0] == [60]
 
     # Session end while a stored packet of the feed is still being written
     await run.enable(1, 10)
