@@ -209,6 +209,15 @@ on the gap timers.
        the front chain above ``expected``, a copy above ``expected`` that ends
        good while the answer covering it is cut through and ends bad, and a
        cancelled cut-through copy followed by a stored copy of its range.
+   * - ``test_short_packets``
+     - One feed at the line rate on both lines, line B 0 to 60 cycles behind
+       or ahead of A and drawn again every 60 packets, so that the trailing
+       copy is often stored as the standby copy: packets of one message of
+       0 to 40 bytes, and packets of 1 to 7 messages of 40 bytes. Then A's
+       copy of every third packet with a bad UDP checksum and B's good copy
+       one block behind, each followed by packets of 4 and 1 messages on both
+       lines. Every message once, no gap marker, request or store refusal,
+       ``STORE_FREE`` back to 512, and no assertion.
    * - ``test_backpressure``
      - Random and fixed ``tready`` patterns with losses on A.
    * - ``test_targets``

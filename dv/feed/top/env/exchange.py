@@ -104,12 +104,14 @@ class Exchange:
                 return sizes
 
     # framing
-    def frame(self, packet, line, udp_checksum=True):
+    def frame(self, packet, line, udp_checksum=True, bad_udp_checksum=False):
         feed = self.feeds[packet.feed]
         self.identification += 1
-        return mold.udp_frame(mold.multicast_mac(feed.groups[line]), EXCHANGE_MAC, EXCHANGE_IP, feed.groups[line],
-                              EXCHANGE_PORT, feed.ports[line], packet.payload(), vlan=self.vlan,
-                              udp_checksum=udp_checksum, identification=self.identification)
+        frame = mold.udp_frame(mold.multicast_mac(feed.groups[line]), EXCHANGE_MAC, EXCHANGE_IP, feed.groups[line],
+                               EXCHANGE_PORT, feed.ports[line], packet.payload(), vlan=self.vlan,
+                               udp_checksum=True if bad_udp_checksum else udp_checksum,
+                               identification=self.identification)
+        return mold.spoil_udp_checksum(frame, self.vlan) if bad_udp_checksum else frame
 
     def answer_frame(self, packet, udp_checksum=True):
         self.identification += 1
@@ -148,12 +150,16 @@ class Publisher:
         self.time = max(self.time, cycle)
 
     def publish(self, packet, fates=(None, None), udp_checksum=True, lines=(0, 1)):
-        """Queue one packet on the lines; a fate of None draws one from the per-line rates."""
+        """Queue one packet on the lines; a fate of None draws one from the per-line rates.
+
+        Besides the line fates of LineDriver.send, "udp" sends the copy with a wrong UDP checksum and a
+        good FCS.
+        """
         rng = self.exchange.rng
         sent = [None, None]
         length = None
         for line in lines:
-            frame = self.exchange.frame(packet, line, udp_checksum)
+            frame = self.exchange.frame(packet, line, udp_checksum, bad_udp_checksum=fates[line] == "udp")
             length = len(frame) + 4
             fate = fates[line]
             if fate is None:

@@ -34,7 +34,7 @@ class Sent:
     frame: bytes
     packet: object = None          # mold.Packet, or None for other frames
     source: str = "feed"           # feed, answer or other
-    fate: str = "good"             # good, fcs, truncate, abort, lost
+    fate: str = "good"             # good, fcs, truncate, abort, lost, udp (bad UDP checksum)
     vlan: object = None
     due: int = 0
     start_cycle: int = None

@@ -102,6 +102,14 @@ def udp_frame(dst_mac, src_mac, src_ip, dst_ip, src_port, dst_port, payload, vla
     return frame.ljust(60, b"\0")
 
 
+def spoil_udp_checksum(frame, vlan):
+    """The frame with its UDP checksum off by one and never zero, which would mean no checksum."""
+    offset = payload_offset(vlan) - 2
+    checksum = int.from_bytes(frame[offset:offset + 2], "big")
+    spoiled = checksum + 1 if checksum < 0xFFFE else 1
+    return frame[:offset] + spoiled.to_bytes(2, "big") + frame[offset + 2:]
+
+
 def payload_offset(vlan):
     """Frame offset of the first UDP payload byte."""
     return 14 + (4 if vlan is not None else 0) + 20 + 8
