@@ -91,7 +91,9 @@ feed's starting ``expected`` to the exchange's last one: each message once,
 in order and byte-exact, each gap marker starting at the next sequence
 number due, and a session-end marker exactly where the exchange ended the
 session. A host command that moves ``expected`` is noted with its cycle, and
-the walk accepts the jump once after it.
+the walk accepts the jump once after it. Where a test knows the cycle by
+which a ``LEARN`` was applied, the jump must land on the first good data
+packet of the feed whose first block reached the block after that cycle.
 
 A gap marker may only cover messages of which no good copy reached the block
 from either line or the server well before the marker (2,000 cycles unless a
@@ -183,6 +185,14 @@ on the gap timers.
        read once ``COMMAND_PENDING`` has cleared, since ``BUSY`` clears when
        the command is taken and not when it is applied. A ``LEARN`` may land
        on the next due message, so its jump is accepted and not required.
+   * - ``test_learn_stored``
+     - Feed 1 fills the output with ``tready`` low, then ``LEARN`` on idle
+       feed 0 (``FEED_STATE`` 0x5) and two packets of feed 0 above
+       ``expected`` on both lines, B 0, 45 and 90 cycles behind, and in a
+       last round B sending the second packet first. The output is full, so
+       the learned packet is stored. The stream must jump to the learned
+       packet's first message and deliver both packets once, with
+       ``FEED_EXPECTED`` past them.
    * - ``test_malformed``
      - A good packet on both lines whose last block runs past the payload,
        whose last block is missing, or with bytes after its last block: the

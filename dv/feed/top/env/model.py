@@ -157,9 +157,28 @@ class FeedRecord:
 class Jump:
     """A host command that moves a feed's expected sequence number."""
 
-    def __init__(self, cycle, value=None):
+    def __init__(self, cycle, value=None, learn=False):
         self.cycle = cycle
         self.value = value    # None: learned from the first packet
+        self.learn = learn    # value to be taken from the records by learned_seq
+
+
+def learned_seq(records, feed, applied):
+    """Where a LEARN applied by cycle applied puts the feed: the first good data packet that follows.
+
+    Copies are taken in the order their first block reached the block, and heartbeats, session ends
+    and damaged copies are passed over. None when no such copy came.
+    """
+    first = None
+    for record in records:
+        packet = record.packet
+        if packet is None or packet.feed != feed or packet.end or packet.heartbeat or not record.good:
+            continue
+        if not record.block_cycles or record.block_cycles[0] <= applied:
+            continue
+        if first is None or record.block_cycles[0] < first[0]:
+            first = (record.block_cycles[0], packet.seq)
+    return None if first is None else first[1]
 
 
 def walk(items, feeds, errors, jumps=None, end_open=False):

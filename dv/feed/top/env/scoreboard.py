@@ -3,7 +3,7 @@
 import collections
 
 from . import exchange as ex
-from .model import FeedRecord, Jump, StreamAssembler, good_arrivals, walk
+from .model import FeedRecord, Jump, StreamAssembler, good_arrivals, learned_seq, walk
 from .stream import KIND_MESSAGE
 
 REQUEST_TTL = 64
@@ -20,6 +20,10 @@ class Scoreboard:
     def jump(self, feed, value=None):
         """A host command issued now may move the feed's stream to value (None: learned)."""
         self.jumps[feed].append(Jump(self.bench.cycle, value))
+
+    def learn(self, feed, applied):
+        """A LEARN applied by cycle applied: the stream must move to the first good data packet after it."""
+        self.jumps[feed].append(Jump(applied, learn=True))
 
     def records(self):
         return [record for driver in self.bench.drivers for record in driver.sent]
@@ -38,6 +42,12 @@ class Scoreboard:
         if self.assembler.open_packet is not None:
             errors.append((None, f"the stream ends inside packet {self.assembler.open_packet.index}"))
         items = [item for item in self.assembler.kept() if item.feed in records]
+        for feed, jumps in self.jumps.items():
+            for jump in jumps:
+                if jump.learn and jump.value is None:
+                    jump.value = learned_seq(self.records(), feed, jump.cycle)
+                    if jump.value is None:
+                        errors.append((jump.cycle, f"feed {feed}: no good data packet came after LEARN"))
         delivered, gaps, ends, next_seq, self.jumps_left = walk(items, records, errors, self.jumps, end_open)
 
         # A gap may only cover messages that no good copy brought in time.
