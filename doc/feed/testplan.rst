@@ -176,7 +176,11 @@ on the gap timers.
    * - ``test_session``
      - Packets of another session dropped and counted, ``SESSION_MISMATCH``
        and its interrupt and clear. A session end gives its marker, and the
-       feed drops packets until it is enabled again.
+       feed drops packets until it is enabled again. A session end on line A
+       200 cycles after a packet held above a packet lost on both lines,
+       before ``GAP_WAIT`` ends: the lost messages are recovered or covered
+       by a gap marker, and the held messages are delivered, all before the
+       session-end marker.
    * - ``test_commands``
      - ``DISABLE`` and ``ENABLE``, ``SET_EXPECTED`` forward and back, and
        ``LEARN`` in mid-traffic: the stream jumps once where the command

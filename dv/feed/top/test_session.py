@@ -4,7 +4,7 @@ import cocotb
 
 from env import exchange as ex
 from env import regs
-from env.scenario import close_feeds, expect, finish, setup
+from env.scenario import FAST_TICK, close_feeds, expect, finish, setup
 
 
 async def run_mismatch(dut, speed_25g):
@@ -64,6 +64,36 @@ async def run_end(dut, speed_25g):
     bench.finish()
 
 
+async def run_end_over_gap(dut, speed_25g):
+    """A session end arrives while a lost packet leaves a gap below a held packet.
+
+    Every message below the session end must come out or be covered by a gap marker before the
+    session-end marker, whether the feed recovers the lost packet or declares it lost.
+    """
+    bench, board = await setup(dut, "session_end_gap", speed_25g,
+                               bring_up=dict(tick_period=FAST_TICK, gap_wait=20, request_wait=40, tries=2))
+    exchange = bench.exchange
+    publish = bench.publisher.publish
+    publish(exchange.packet(0, [60] * 2), fates=("good", "good"))
+    publish(exchange.packet(0, [60] * 2), fates=("lost", "lost"))
+    held = exchange.packet(0, [60] * 2)
+    publish(held, fates=("good", "good"))
+    bench.publisher.wait(200)
+    publish(exchange.end_session(0), fates=("good", "lost"))
+    end_due = bench.publisher.time
+    await bench.until(lambda: bench.cycle > end_due, 20000, "session end sent")
+    state = await bench.read(regs.feed_register("STATE", 0))
+    bench.record(state_at_end=hex(state))
+    summary, counters = await finish(bench, board, feeds=[0])
+    stream = [(item.kind, item.seq) for item in board.assembler.kept() if item.feed == 0]
+    expect(bench, stream and stream[-1] == (2, exchange.feeds[0].end_seq), f"feed 0 stream {stream}")
+    expect(bench, counters["DECIDE_SESSION_END"] == 1, f"DECIDE_SESSION_END {counters['DECIDE_SESSION_END']}")
+    state, _ = await bench.feed_state(0)
+    expect(bench, state & regs.STATE_ENDED, f"FEED_STATE {state:#x} without ENDED")
+    bench.record(stream=stream)
+    bench.finish()
+
+
 @cocotb.test()
 async def test_mismatch_25g(dut):
     await run_mismatch(dut, True)
@@ -82,3 +112,13 @@ async def test_end_25g(dut):
 @cocotb.test()
 async def test_end_10g(dut):
     await run_end(dut, False)
+
+
+@cocotb.test()
+async def test_end_over_gap_25g(dut):
+    await run_end_over_gap(dut, True)
+
+
+@cocotb.test()
+async def test_end_over_gap_10g(dut):
+    await run_end_over_gap(dut, False)
