@@ -431,7 +431,8 @@ applied between packets, once nothing of the feed is being cut through.
        when a packet of the feed is routed to the store, whether or not it
        gets cells, or when a cut-through packet ends good. So only a packet
        cut through that ends bad lets the next one set ``expected`` again.
-       Stored packets are freed and the gap closed without a marker.
+       Stored packets, and packets still being stored when the command is
+       applied, are freed and the gap closed without a marker.
 
 Host ports
 ----------

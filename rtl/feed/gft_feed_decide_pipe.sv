@@ -426,7 +426,10 @@ module gft_feed_decide_pipe
 
         // A stored packet that ended good
         DECIDE_EV_STORED: begin
-          if (!state.enabled || (state.ended && !state.end_due)) begin
+          // A learning feed has offered nothing to the store since its LEARN,
+          // so this packet was routed before the command and is freed with
+          // the chains it freed
+          if (!state.enabled || (state.ended && !state.end_due) || state.learning) begin
             chain_standby = chain_free(event_in.feed, packet);
           end else if (compare.end_le_expected
                        || (state.front.valid && compare.end_le_front_end)

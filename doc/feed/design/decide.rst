@@ -211,8 +211,11 @@ routes" and "Gaps and recovery", made exact as follows.
   found later like any other loss.
 * Before the store's initialization ends, a packet that would be stored is
   dropped without asking and counts ``decide_no_cells``.
-* Stored pulse, in this order: a disabled feed, or an ended one with no
-  marker due, frees the packet. A
+* Stored pulse, in this order: a disabled feed, an ended one with no marker
+  due, or a learning one frees the packet. A learning feed has asked the
+  store for nothing since its LEARN, so the packet was routed before the
+  command, and judged against the old ``expected`` it could form a held
+  chain that the next learned header leaves below ``expected``. A
   duplicate is freed. A packet that covers ``expected`` and ends inside the
   range in flight becomes the standby (freed if one exists). A packet inside
   the range in flight that does not cover ``expected`` is freed and counted
@@ -448,6 +451,9 @@ readback.
      - The learned packet stored with the next header before its stored
        pulse, refused by the store, and cut through with a later packet
        stored before it ends bad.
+   * - ``test_learn_with_packet_being_stored``
+     - A packet routed to the store before a LEARN and stored after it is
+       freed.
    * - ``test_standby_must_cover_expected``, ``test_standby_joins_held``
      - The two model findings.
    * - ``test_chains_while_in_flight``

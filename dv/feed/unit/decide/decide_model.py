@@ -262,7 +262,7 @@ class RuleModel:
         state = self.feeds[record.feed]
         seq, end = record.seq, record.end
         packet = Chain([head], seq, end)
-        if not state.enabled or (state.ended and not state.end_due):
+        if not state.enabled or (state.ended and not state.end_due) or state.learning:
             result.freed.append(packet)
         elif (end <= state.expected
               or (state.front is not None and end <= state.front.end)

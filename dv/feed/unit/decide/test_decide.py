@@ -645,6 +645,27 @@ async def test_learn_stored_behind_cut(dut):
     bench.check_store_empty()
 
 
+@watchdog(40000)
+async def test_learn_with_packet_being_stored(dut):
+    """A packet routed to the store before a LEARN and stored after it is freed, so it forms no
+    chain against the old expected that the learned header would then leave behind."""
+    bench, run = await start(dut)
+    await run.enable(0, 10)
+    late = Packet(0, 20, 2)
+    assert await run.ask(1, late) == STORE
+    await run.host(0, CMD_LEARN)
+    await run.end(1, late)
+    assert bench.state(0)["held"] == 0
+    assert bench.state(0)["gap"] == GAP_NONE
+    bench.strategy.next[0] = 30
+    assert await run.send(0, Packet(0, 30, 2)) == CUT
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.next[0] == 32
+    assert not bench.requests
+    bench.check_store_empty()
+
+
 @watchdog(200000)
 async def test_random_traffic(dut):
     """Random loss, bad packets, skew, heartbeats, refusals and backpressure on three feeds."""
