@@ -180,6 +180,9 @@ on the gap timers.
        200 cycles after a packet held above a packet lost on both lines,
        before ``GAP_WAIT`` ends: the lost messages are recovered or covered
        by a gap marker, and the held messages are delivered, all before the
+       session-end marker. A session end with a gap below a held packet and
+       the packet just below the end lost on both lines gives, with no
+       request, a gap marker, the held messages, a second gap marker and the
        session-end marker.
    * - ``test_commands``
      - ``DISABLE`` and ``ENABLE``, ``SET_EXPECTED`` forward and back, and

@@ -5,6 +5,7 @@ import cocotb
 from env import exchange as ex
 from env import regs
 from env.scenario import FAST_TICK, close_feeds, expect, finish, setup
+from env.stream import KIND_END, KIND_GAP, KIND_MESSAGE
 
 
 async def run_mismatch(dut, speed_25g):
@@ -94,6 +95,29 @@ async def run_end_over_gap(dut, speed_25g):
     bench.finish()
 
 
+async def run_end_after_losses(dut, speed_25g):
+    """A session end that finds a gap below a held packet and a packet just below the end lost on
+    both lines: both gaps are declared lost at the end, without a request, around the held messages."""
+    bench, board = await setup(dut, "session_end_losses", speed_25g)
+    exchange = bench.exchange
+    publish = bench.publisher.publish
+    first = exchange.feeds[5].next_seq
+    for fates in (("good", "good"), ("lost", "lost"), ("good", "good"), ("lost", "lost")):
+        publish(exchange.packet(5, [60] * 2), fates=fates)
+    publish(exchange.end_session(5), fates=("good", "good"))
+    summary, counters = await finish(bench, board, feeds=[5])
+    stream = [(item.kind, item.seq) for item in board.assembler.kept() if item.feed == 5]
+    wanted = [(KIND_MESSAGE, first), (KIND_MESSAGE, first + 1), (KIND_GAP, first + 2),
+              (KIND_MESSAGE, first + 4), (KIND_MESSAGE, first + 5), (KIND_GAP, first + 6),
+              (KIND_END, first + 8)]
+    expect(bench, stream == wanted, f"feed 5 stream {stream}, {wanted} wanted")
+    expect(bench, counters["DECIDE_GAP_LOST"] == 2, f"DECIDE_GAP_LOST {counters['DECIDE_GAP_LOST']}")
+    expect(bench, not bench.requests, f"{len(bench.requests)} requests")
+    state, _ = await bench.feed_state(5)
+    expect(bench, state & regs.STATE_ENDED, f"FEED_STATE {state:#x} without ENDED")
+    bench.finish()
+
+
 @cocotb.test()
 async def test_mismatch_25g(dut):
     await run_mismatch(dut, True)
@@ -122,3 +146,13 @@ async def test_end_over_gap_25g(dut):
 @cocotb.test()
 async def test_end_over_gap_10g(dut):
     await run_end_over_gap(dut, False)
+
+
+@cocotb.test()
+async def test_end_after_losses_25g(dut):
+    await run_end_after_losses(dut, True)
+
+
+@cocotb.test()
+async def test_end_after_losses_10g(dut):
+    await run_end_after_losses(dut, False)
