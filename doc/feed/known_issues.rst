@@ -91,6 +91,18 @@ Features not built and weaknesses
        feed first, then a store grant), which the parser's delay FIFO of 16
        words holds with one word to spare. The parser and decision checkers
        assert both limits.
+   * - Feed state while a session end drains
+     - Between a session end and its marker each gap is declared lost through
+       the gap timer loaded with zero, and the marker itself goes out through
+       an empty gap at the end's sequence number. ``FEED_STATE.GAP`` therefore
+       reads 1 and ``FEED_GAP_END`` the end's sequence number during these
+       steps, and for as long as a full output holds them back, although the
+       feed waits for no line.
+   * - Host commands behind a session end
+     - A host command waits until the session-end marker is sent. The marker
+       follows the feed's held and front chains, so while the strategy holds
+       ``tready`` low with the output full, ``COMMAND_PENDING`` stays set and
+       a ``DISABLE`` does not free the chains.
    * - Heartbeats while learning
      - A heartbeat that arrives while a feed learns its ``expected`` is
        judged against the old value and can open a gap that the first good
