@@ -541,7 +541,7 @@ module gft_feed_decide_pipe
               && !state.front.valid;
         end
 
-        // Host command, once nothing of the feed is in flight
+        // Host command, once nothing of the feed is in flight and no end marker is due
         DECIDE_EV_HOST: begin
           if (state.in_flight || state.end_due) begin
             done_retry = 1'b1;
