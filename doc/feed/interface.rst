@@ -396,6 +396,16 @@ sends a session-end marker with the packet's sequence number
 (``DECIDE_SESSION_END``) and raises ``IRQ_STATUS.SESSION_END``. The feed takes
 no more packets until the host enables it again.
 
+Every message below the session end's sequence number is delivered or covered
+by a gap marker before the session-end marker. A packet being cut through and
+a front chain finish first, and an open gap, like any messages still missing
+just below the end, is declared lost at once without a request, so its gap
+marker comes ahead of the held chain above it. For example, with messages 1
+and 2 delivered, [3, +2) lost and [5, +2) held, a session end at 7 gives a gap
+marker for 3 and 4, messages 5 and 6, and the session-end marker. A packet
+that is stored only after the marker is freed. A feed that is still learning
+sends the marker alone. A host command waits until the marker has been sent.
+
 Host commands
 -------------
 
@@ -418,8 +428,13 @@ applied between packets, once nothing of the feed is being cut through.
      - ``expected`` takes the value of ``CMD_VALUE``. Stored packets are freed
        and the gap closed without a marker. It ends a ``LEARN`` that waits.
    * - ``LEARN``
-     - The first good data packet sets ``expected`` to its sequence number.
-       Stored packets are freed and the gap closed without a marker.
+     - The next data packet that comes while nothing of the feed is being
+       cut through sets ``expected`` to its sequence number. Learning ends
+       when a packet of the feed is routed to the store, whether or not it
+       gets cells, or when a cut-through packet ends good. So only a packet
+       cut through that ends bad lets the next one set ``expected`` again.
+       Stored packets, and packets still being stored when the command is
+       applied, are freed and the gap closed without a marker.
 
 Host ports
 ----------

@@ -4,7 +4,8 @@ import cocotb
 
 from env import exchange as ex
 from env import regs
-from env.scenario import close_feeds, expect, finish, setup
+from env.scenario import FAST_TICK, close_feeds, expect, finish, setup
+from env.stream import KIND_END, KIND_GAP, KIND_MESSAGE
 
 
 async def run_mismatch(dut, speed_25g):
@@ -64,6 +65,59 @@ async def run_end(dut, speed_25g):
     bench.finish()
 
 
+async def run_end_over_gap(dut, speed_25g):
+    """A session end arrives while a lost packet leaves a gap below a held packet.
+
+    Every message below the session end must come out or be covered by a gap marker before the
+    session-end marker, whether the feed recovers the lost packet or declares it lost.
+    """
+    bench, board = await setup(dut, "session_end_gap", speed_25g,
+                               bring_up=dict(tick_period=FAST_TICK, gap_wait=20, request_wait=40, tries=2))
+    exchange = bench.exchange
+    publish = bench.publisher.publish
+    publish(exchange.packet(0, [60] * 2), fates=("good", "good"))
+    publish(exchange.packet(0, [60] * 2), fates=("lost", "lost"))
+    held = exchange.packet(0, [60] * 2)
+    publish(held, fates=("good", "good"))
+    bench.publisher.wait(200)
+    publish(exchange.end_session(0), fates=("good", "lost"))
+    end_due = bench.publisher.time
+    await bench.until(lambda: bench.cycle > end_due, 20000, "session end sent")
+    state = await bench.read(regs.feed_register("STATE", 0))
+    bench.record(state_at_end=hex(state))
+    summary, counters = await finish(bench, board, feeds=[0])
+    stream = [(item.kind, item.seq) for item in board.assembler.kept() if item.feed == 0]
+    expect(bench, stream and stream[-1] == (2, exchange.feeds[0].end_seq), f"feed 0 stream {stream}")
+    expect(bench, counters["DECIDE_SESSION_END"] == 1, f"DECIDE_SESSION_END {counters['DECIDE_SESSION_END']}")
+    state, _ = await bench.feed_state(0)
+    expect(bench, state & regs.STATE_ENDED, f"FEED_STATE {state:#x} without ENDED")
+    bench.record(stream=stream)
+    bench.finish()
+
+
+async def run_end_after_losses(dut, speed_25g):
+    """A session end that finds a gap below a held packet and a packet just below the end lost on
+    both lines: both gaps are declared lost at the end, without a request, around the held messages."""
+    bench, board = await setup(dut, "session_end_losses", speed_25g)
+    exchange = bench.exchange
+    publish = bench.publisher.publish
+    first = exchange.feeds[5].next_seq
+    for fates in (("good", "good"), ("lost", "lost"), ("good", "good"), ("lost", "lost")):
+        publish(exchange.packet(5, [60] * 2), fates=fates)
+    publish(exchange.end_session(5), fates=("good", "good"))
+    summary, counters = await finish(bench, board, feeds=[5])
+    stream = [(item.kind, item.seq) for item in board.assembler.kept() if item.feed == 5]
+    wanted = [(KIND_MESSAGE, first), (KIND_MESSAGE, first + 1), (KIND_GAP, first + 2),
+              (KIND_MESSAGE, first + 4), (KIND_MESSAGE, first + 5), (KIND_GAP, first + 6),
+              (KIND_END, first + 8)]
+    expect(bench, stream == wanted, f"feed 5 stream {stream}, {wanted} wanted")
+    expect(bench, counters["DECIDE_GAP_LOST"] == 2, f"DECIDE_GAP_LOST {counters['DECIDE_GAP_LOST']}")
+    expect(bench, not bench.requests, f"{len(bench.requests)} requests")
+    state, _ = await bench.feed_state(5)
+    expect(bench, state & regs.STATE_ENDED, f"FEED_STATE {state:#x} without ENDED")
+    bench.finish()
+
+
 @cocotb.test()
 async def test_mismatch_25g(dut):
     await run_mismatch(dut, True)
@@ -82,3 +136,23 @@ async def test_end_25g(dut):
 @cocotb.test()
 async def test_end_10g(dut):
     await run_end(dut, False)
+
+
+@cocotb.test()
+async def test_end_over_gap_25g(dut):
+    await run_end_over_gap(dut, True)
+
+
+@cocotb.test()
+async def test_end_over_gap_10g(dut):
+    await run_end_over_gap(dut, False)
+
+
+@cocotb.test()
+async def test_end_after_losses_25g(dut):
+    await run_end_after_losses(dut, True)
+
+
+@cocotb.test()
+async def test_end_after_losses_10g(dut):
+    await run_end_after_losses(dut, False)
