@@ -194,9 +194,16 @@ inputs. The registers are a cycle old, and we correct for what that misses:
 * Right after an activation the rooms still hold the old session's values,
   so an arm in the cycle after its session's activation is refused
   ``SESSION``, as one in the activation cycle already was.
-* A release that the pool applied in cycle t-1 is added back to the quota
-  room in the same way. ACKs, and the cells that the reclaimer returns on
-  them, show a cycle later, which only refuses early.
+* The cells of an abort count as free from the cycle after it. The arm
+  registers the release, so the pool applies it in that cycle and shows it in
+  its counts a cycle later, and the quota room a cycle after that. An arm in
+  either of the two cycles after an abort therefore adds the released cells
+  to the quota room when the session matches, and an arm in the first of them
+  adds them to the pool's free and ready counts as well. The release, its
+  session and its count come from registers, so the arm path gains no depth.
+  No order is undecided in the cycle after an abort, so two releases never
+  overlap. ACKs, and the cells that the reclaimer returns on them, show a
+  cycle later, which only refuses early.
 
 The window and MSS compares wait for cycle t+1. When the transmit TCP unit is
 laid out on its own, the session index comes from an input port that has
@@ -211,8 +218,12 @@ only picks one of them at the output register and the matching next
 scrambler, MAC and gap state. The FIFO head has nothing to send while the
 bypass shows a start, which the MAC and frame builder checkers assert. The
 unit tests ``window_for_one_message_after_commit``,
-``quota_arm_next_to_reservation`` and ``quota_arm_after_commit`` in
-``dv/unit/tcp_tx`` cover the corrections.
+``quota_arm_next_to_reservation``, ``quota_arm_after_commit``,
+``quota_arm_after_abort``, ``quota_arm_two_after_abort`` and
+``pool_arm_after_abort`` in ``dv/unit/tcp_tx`` cover the corrections, and the
+checker of the transmit TCP unit asserts that every ``POOL`` and ``QUOTA``
+refusal holds against the pool's own counts with an abort's cells counted
+free (``a_pool_refusal_counts_abort``, ``a_quota_refusal_counts_abort``).
 
 Late words
 ~~~~~~~~~~
@@ -292,8 +303,10 @@ least eight free cell indices lets an accept reserve four cells in one cycle.
 Cells released by an abort go straight back into the prefetch queue, which
 has room for them beyond its refill level, so back-to-back arm and abort
 rounds never starve it. The ``POOL`` check compares against the free list plus
-the prefetch queue. The arm-pipeline model found both problems in the plan,
-which refilled one cell a cycle and checked the prefetch queue alone.
+the prefetch queue, and in the cycle after an abort adds the cells on their
+way back (`Arm to start block`_). The arm-pipeline model found both problems
+in the plan, which refilled one cell a cycle and checked the prefetch queue
+alone.
 
 Every write names the reservation it belongs to. The pool gives each
 reservation the next value of a 4-bit tag (``generation`` in the pool status),

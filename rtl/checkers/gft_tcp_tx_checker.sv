@@ -7,7 +7,9 @@ module gft_tcp_tx_checker
     input logic rst_n,
 
     input logic                                 arm_valid,
+    input logic             [GFT_SESSION_W-1:0] arm_session,
     input logic             [    GFT_TAG_W-1:0] arm_tag,
+    input logic             [  TXC_COUNT_W-1:0] arm_need,
     input logic                                 reply_valid,
     input logic             [    GFT_TAG_W-1:0] reply_tag,
     input logic             [              3:0] reply_code,
@@ -26,6 +28,8 @@ module gft_tcp_tx_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input gft_frame_cmd_t                       order,
     input tcptx_pool_t                          pool_req,
+    input pool_tcptx_t                          pool_status,
+    input gft_session_cfg_t                     sess_cfg         [GFT_SESSIONS],
     input gft_order_event_t                     frame_commit,
     input gft_order_event_t                     frame_abort,
     input gft_session_op_t                      sess_op,
@@ -60,6 +64,83 @@ module gft_tcp_tx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_s0 && (decision == GFT_REPLY_POOL) |-> pool_bad_s0)
   else $error("gft_tcp_tx: arm refused POOL with the free cells it needs");
+
+  // Free and held cells as the arm checks must see them, from the pool's
+  // counts: an abort's cells count as free from the cycle after the abort,
+  // and the quota takes the cells of cycle t-1 with that cycle's reservation
+  // and releases.
+  logic                     aborted_valid;
+  logic [GFT_SESSION_W-1:0] aborted_session;
+  logic [  TXC_COUNT_W-1:0] aborted_cells;
+  logic                     applied_valid;
+  logic [GFT_SESSION_W-1:0] applied_session;
+  logic [  TXC_COUNT_W-1:0] applied_cells;
+  logic                     reserved_valid;
+  logic [GFT_SESSION_W-1:0] reserved_session;
+  logic [  TXC_COUNT_W-1:0] reserved_cells;
+  logic [  GFT_QUOTA_W-1:0] cells_before         [GFT_SESSIONS];
+  logic [  GFT_QUOTA_W-1:0] quota_before         [GFT_SESSIONS];
+  logic                     pool_short_expected;
+  logic                     quota_short_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_valid    <= 1'b0;
+      aborted_session  <= '0;
+      aborted_cells    <= '0;
+      applied_valid    <= 1'b0;
+      applied_session  <= '0;
+      applied_cells    <= '0;
+      reserved_valid   <= 1'b0;
+      reserved_session <= '0;
+      reserved_cells   <= '0;
+      for (int s = 0; s < GFT_SESSIONS; s++) begin
+        cells_before[s] <= '0;
+        quota_before[s] <= '0;
+      end
+    end else begin
+      aborted_valid    <= abort_now;
+      aborted_session  <= undecided_session;
+      aborted_cells    <= TXC_COUNT_W'((32'(undecided_length) + 127) / 128);
+      applied_valid    <= pool_req.release_valid;
+      applied_session  <= aborted_session;
+      applied_cells    <= aborted_cells;
+      reserved_valid   <= pool_req.reserve_valid;
+      reserved_session <= pool_req.reserve_session;
+      reserved_cells   <= pool_req.reserve_count;
+      for (int s = 0; s < GFT_SESSIONS; s++) begin
+        cells_before[s] <= pool_status.cells[s];
+        quota_before[s] <= sess_cfg[s].quota;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_short_expected  <= 1'b0;
+      quota_short_expected <= 1'b0;
+    end else begin
+      int free;
+      int held;
+      free = int'(pool_status.avail) + (aborted_valid ? int'(aborted_cells) : 0);
+      held = int'(cells_before[arm_session])
+           + ((reserved_valid && reserved_session == arm_session) ? int'(reserved_cells) : 0)
+           - ((applied_valid && applied_session == arm_session) ? int'(applied_cells) : 0)
+           - ((aborted_valid && aborted_session == arm_session) ? int'(aborted_cells) : 0);
+      pool_short_expected  <= int'(arm_need) > free;
+      quota_short_expected <= held + int'(arm_need) > int'(quota_before[arm_session]);
+    end
+  end
+
+  a_pool_refusal_counts_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s0 && (decision == GFT_REPLY_POOL) |-> pool_short_expected)
+  else $error("gft_tcp_tx: arm refused POOL with the free cells it needs, an abort's included");
+
+  a_quota_refusal_counts_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s0 && (decision == GFT_REPLY_QUOTA) |-> quota_short_expected)
+  else $error("gft_tcp_tx: arm refused QUOTA with room for it, an abort's cells included");
 
   // One undecided order
   a_accept_alone :
@@ -147,7 +228,9 @@ bind gft_tcp_tx_arm gft_tcp_tx_checker u_tcp_tx_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .arm_valid        (arm_valid),
+    .arm_session      (arm_session),
     .arm_tag          (arm_tag),
+    .arm_need         (arm_need),
     .reply_valid      (reply_valid),
     .reply_tag        (reply_tag),
     .reply_code       (reply_code),
@@ -164,6 +247,8 @@ bind gft_tcp_tx_arm gft_tcp_tx_checker u_tcp_tx_checker (
     .pool_bad_s0      (pool_bad_s0),
     .order            (order),
     .pool_req         (pool_req),
+    .pool_status      (pool_status),
+    .sess_cfg         (sess_cfg),
     .frame_commit     (frame_commit),
     .frame_abort      (frame_abort),
     .sess_op          (sess_op),

@@ -76,9 +76,10 @@ module gft_tcp_tx_arm
 
   // Room in the quota per session, registered and saturated to what two
   // messages need, so only a narrow mux sits behind the arm's session index.
-  // The register misses a reservation and a release that the pool applied in
-  // the cycle before the arm, so the arm adds those itself. Cells that the
-  // reclaimer returns show a cycle later, which only refuses early.
+  // The register misses a reservation in the cycle before the arm and the
+  // release of an abort in either of the two cycles before it, so the arm adds
+  // those itself. Cells that the reclaimer returns show a cycle later, which
+  // only refuses early.
   localparam int unsigned ROOM2_W = NEED_W + 1;
   localparam int unsigned TWO_MESSAGES = 2 * GFT_MSG_CELLS;
 
@@ -116,19 +117,17 @@ module gft_tcp_tx_arm
   // Commit and reservation of the previous cycle, not yet in the room
   // registers. Only one order is undecided at a time, so a commit in the
   // previous cycle and one in the arm's own cycle never meet.
-  logic                     committed_valid;
-  logic [GFT_SESSION_W-1:0] committed_session;
-  logic [GFT_MSG_LEN_W-1:0] committed_length;
-  logic                     reserved_valid;
-  logic [GFT_SESSION_W-1:0] reserved_session;
-  logic [       NEED_W-1:0] reserved_need;
-  logic [GFT_SESSION_W-1:0] releasing_session;
-  logic [       NEED_W-1:0] releasing_need;
-  logic                     released_valid;
-  logic [GFT_SESSION_W-1:0] released_session;
-  logic [       NEED_W-1:0] released_need;
-  logic                     activated_valid;
-  logic [GFT_SESSION_W-1:0] activated_session;
+  logic                                   committed_valid;
+  logic               [GFT_SESSION_W-1:0] committed_session;
+  logic               [GFT_MSG_LEN_W-1:0] committed_length;
+  logic                                   reserved_valid;
+  logic               [GFT_SESSION_W-1:0] reserved_session;
+  logic               [       NEED_W-1:0] reserved_need;
+  logic               [GFT_SESSION_W-1:0] releasing_session;
+  logic               [       NEED_W-1:0] releasing_need;
+  logic                                   release_credit_valid;
+  logic                                   activated_valid;
+  logic               [GFT_SESSION_W-1:0] activated_session;
 
   // Arm summaries in cycle t
   logic               [    GFT_MSS_W-1:0] arm_mss;
@@ -138,6 +137,8 @@ module gft_tcp_tx_arm
   logic               [      ROOM2_W-1:0] arm_quota_room;
   logic               [        ROOM2_W:0] arm_need_total;
   logic               [        ROOM2_W:0] arm_quota_total;
+  logic               [    TXC_AVAIL_W:0] pool_avail_after;
+  logic               [    TXC_AVAIL_W:0] pool_ready_after;
   logic               [     GFT_ROOM_W:0] arm_room;
   logic               [     GFT_ROOM_W:0] arm_length_after;
   logic               [     GFT_ROOM_W:0] arm_length_prev;
@@ -158,7 +159,16 @@ module gft_tcp_tx_arm
   assign arm_need_total = (ROOM2_W + 1)'(arm_need)
       + ((reserved_valid && (reserved_session == arm_session)) ? (ROOM2_W + 1)'(reserved_need) : '0);
   assign arm_quota_total = (ROOM2_W + 1)'(arm_quota_room)
-      + ((released_valid && (released_session == arm_session)) ? (ROOM2_W + 1)'(released_need) : '0);
+      + ((release_credit_valid && (releasing_session == arm_session))
+         ? (ROOM2_W + 1)'(releasing_need) : '0);
+
+  // The pool applies a release in the cycle after the abort, so its free and
+  // ready counts miss it for one cycle. The sums start from flops and settle
+  // before the arm's template index arrives.
+  assign pool_avail_after = (TXC_AVAIL_W + 1)'(pool_status.avail)
+      + (pool_req.release_valid ? (TXC_AVAIL_W + 1)'(releasing_need) : '0);
+  assign pool_ready_after = (TXC_AVAIL_W + 1)'(pool_status.ready)
+      + (pool_req.release_valid ? (TXC_AVAIL_W + 1)'(releasing_need) : '0);
   assign arm_teardown = sess_op.valid && (sess_op.session == arm_session)
                      && (sess_op.cmd != GFT_CMD_SNAPSHOT);
 
@@ -239,10 +249,10 @@ module gft_tcp_tx_arm
       length_prev_s0 <= arm_length_prev;
       commit_same_s0 <= commit_point && (undecided_session == arm_session);
       commit_prev_s0 <= committed_valid && (committed_session == arm_session);
-      pool_bad_s0 <= TXC_AVAIL_W'(arm_need) > pool_status.avail;
+      pool_bad_s0 <= (TXC_AVAIL_W + 1)'(arm_need) > pool_avail_after;
       // Backs up the free count only. The prefetch queue keeps ahead of
       // accepts, and the checker flags a POOL refusal made by this alone.
-      pool_short_s0 <= TXC_AVAIL_W'(arm_need) > pool_status.ready;
+      pool_short_s0 <= (TXC_AVAIL_W + 1)'(arm_need) > pool_ready_after;
       quota_bad_s0 <= arm_need_total > arm_quota_total;
     end
   end
@@ -311,9 +321,6 @@ module gft_tcp_tx_arm
       reserved_need     <= '0;
       releasing_session <= '0;
       releasing_need    <= '0;
-      released_valid    <= 1'b0;
-      released_session  <= '0;
-      released_need     <= '0;
       activated_valid   <= 1'b0;
       activated_session <= '0;
     end else begin
@@ -323,12 +330,10 @@ module gft_tcp_tx_arm
       reserved_valid    <= accept;
       reserved_session  <= session_s0;
       reserved_need     <= need_s0;
-      // The pool applies a release in the cycle after the abort
+      // No order is undecided in the cycle after an abort, so the session
+      // and count of its release hold for the two cycles it is credited.
       releasing_session <= undecided_session;
       releasing_need    <= NEED_W'((undecided_length + 10'd127) >> 7);
-      released_valid    <= pool_req.release_valid;
-      released_session  <= releasing_session;
-      released_need     <= releasing_need;
       activated_valid   <= sess_op.valid && (sess_op.cmd == GFT_CMD_ACTIVATE);
       activated_session <= sess_op.session;
     end
@@ -510,6 +515,7 @@ module gft_tcp_tx_arm
       frame_abort <= '0;
       pool_req.commit <= '0;
       pool_req.release_valid <= 1'b0;
+      release_credit_valid <= 1'b0;
     end else begin
       done_valid <= outcome_valid;
       if (outcome_valid) begin
@@ -523,6 +529,9 @@ module gft_tcp_tx_arm
                         && (abort_outcome != GFT_DONE_NO_COMMIT);
       frame_abort.bank <= undecided_bank;
       pool_req.release_valid <= abort_now;
+      // An abort in cycle a is in flight to the pool in a+1, applied there,
+      // and in the room registers from a+3, so the quota credits a+1 and a+2.
+      release_credit_valid <= abort_now || pool_req.release_valid;
       pool_req.commit.valid <= commit_point;
       if (commit_point) begin
         pool_req.commit.session <= undecided_session;

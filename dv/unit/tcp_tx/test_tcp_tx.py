@@ -95,14 +95,19 @@ class Model:
         teardown = inputs.op is not None and inputs.op[1] == session and inputs.op[0] != 5
         # The window and quota rooms are registered, so the arm sees the peer
         # window and the cell counts of the cycle before it, plus its own
-        # bypass of a reservation made in that cycle. An arm right after its
-        # session's activation is refused.
+        # bypass of a reservation made in that cycle. Cells of an abort count
+        # as free from the cycle after it, in the pool and in the quota. An arm
+        # right after its session's activation is refused.
         before = bench.previous
         activated = before["op"] is not None and before["op"] == (CMD_ACTIVATE, session)
         right = (before["snd_una"][session] + before["snd_wnd"][session]) & MASK32
         end = (self.snd_nxt[session] + length) & MASK32
         reserved = before["need"] if before["session"] == session else 0
         released = before["released"][1] if before["released"] and before["released"][0] == session else 0
+        releasing = before["releasing"]
+        freed = releasing[1] if releasing else 0
+        if releasing and releasing[0] == session:
+            released += releasing[1]
         return {
             **arm,
             "length": length, "need": need,
@@ -115,7 +120,7 @@ class Model:
             "template_bad": not bench.template_valid[template],
             "mss_bad": length > bench.mss[session],
             "window_bad": seq_lt(right, end),
-            "pool_bad": need > bench.avail,
+            "pool_bad": need > bench.avail + freed,
             "quota_bad": before["cells"][session] + reserved - released + need > before["quota"][session],
         }
 
@@ -438,7 +443,7 @@ class TcpTxBench:
     def snapshot(self, inputs, expect=None):
         order = None if expect is None else expect["order"]
         return {"snd_una": list(self.snd_una), "snd_wnd": list(self.snd_wnd), "cells": list(self.cells),
-                "quota": list(self.quota), "op": inputs.op, "released": None,
+                "quota": list(self.quota), "op": inputs.op, "released": None, "releasing": None,
                 "session": None if order is None else order["session"],
                 "need": 0 if order is None else order["need"]}
 
@@ -456,6 +461,7 @@ class TcpTxBench:
         self.accept_now = expect["order"]
         self.after_cycle(inputs, expect)
         self.previous["released"] = self.applied_release
+        self.previous["releasing"] = self.release_now
         await FallingEdge(self.dut.clk)
         self.cycle += 1
         self.check(expect)
@@ -1214,6 +1220,69 @@ async def quota_arm_next_to_reservation(dut):
 async def quota_arm_after_commit(dut):
     """The same with the second arm in the cycle after the commit, when the room register holds the reservation."""
     await quota_after_reservation(dut, 1)
+
+
+async def arm_after_abort(dut, quota, avail):
+    """Arm, abort, and a second arm of the same one-cell message in the cycle after the abort."""
+    bench = TcpTxBench(dut, seed=9)
+    bench.template_length[2] = 128
+    bench.template_late[2] = 0
+    bench.quota[1] = quota
+    bench.avail = avail
+    bench.dirty = True
+    await bench.reset()
+    await setup_sessions(bench, (1,), iss_of=lambda s: 5000)
+    await bench.run_cycle(arm(1, 2, 1))
+    await idle(bench, 1)
+    assert read(dut.reply_code) == ACCEPT
+    # The pool shows the reservation from the cycle after the accept, and the
+    # release from the second cycle after the abort.
+    bench.avail = avail - 1
+    bench.dirty = True
+    await idle(bench, 1, abort=True)
+    await bench.run_cycle(arm(1, 2, 2))
+    bench.avail = avail
+    bench.dirty = True
+    await idle(bench, 1)
+    assert read(dut.reply_valid) and read(dut.reply_tag) == 2
+    assert read(dut.reply_code) == ACCEPT, f"reply {read(dut.reply_code)}: expected ACCEPT, the abort freed the cell"
+    assert not bench.mismatches, "\n".join(bench.mismatches)
+
+
+@watchdog(2000)
+async def quota_arm_after_abort(dut):
+    """One cell of quota, held by an order aborted in the cycle before the next arm: the arm is accepted.
+
+    The pool applies the release a cycle after the abort, so the arm adds the release in flight to the quota
+    room itself."""
+    await arm_after_abort(dut, 1, 8)
+
+
+@watchdog(2000)
+async def pool_arm_after_abort(dut):
+    """The last free cell, held by an order aborted in the cycle before the next arm: the arm is accepted."""
+    await arm_after_abort(dut, 100, 1)
+
+
+@watchdog(2000)
+async def quota_arm_two_after_abort(dut):
+    """The same quota case with the arm two cycles after the abort, when the pool has applied the release."""
+    bench = TcpTxBench(dut, seed=10)
+    bench.template_length[2] = 128
+    bench.template_late[2] = 0
+    bench.quota[1] = 1
+    bench.dirty = True
+    await bench.reset()
+    await setup_sessions(bench, (1,), iss_of=lambda s: 5000)
+    await bench.run_cycle(arm(1, 2, 1))
+    await idle(bench, 2)
+    await idle(bench, 1, abort=True)
+    await idle(bench, 1)
+    await bench.run_cycle(arm(1, 2, 2))
+    await idle(bench, 1)
+    assert read(dut.reply_valid) and read(dut.reply_tag) == 2
+    assert read(dut.reply_code) == ACCEPT, f"reply {read(dut.reply_code)}: expected ACCEPT, the abort freed the cell"
+    assert not bench.mismatches, "\n".join(bench.mismatches)
 
 
 @watchdog(30000)
