@@ -247,6 +247,27 @@ value is complete only once all late words are in. That is what lets the
 compensation field sit ahead of a late field, for example ahead of a field that
 ends on the last message byte.
 
+Templates
+~~~~~~~~~
+
+The template store (``gft_tx_template``) keeps the message lines of all 16
+templates in one RAM, and per template a staged descriptor, the live
+descriptor that the frame builder reads and the summary that the arm reads
+(valid, length, lanes and payload sum). A commit copies the staged descriptor
+to the live one and sums the lines, so the sum and the live descriptor always
+belong to the same commit. A line write goes straight into the RAM, where the
+orders read it, so it makes the template invalid until the next commit.
+
+A register command for a template waits while an accepted order of it has not
+read it yet. The arm sees the summary a cycle before its order reaches the
+frame builder, though, so a command taken in the cycle of an arm would slip in
+under that order. A line write or commit of a valid template therefore first
+clears the valid bit and acts a cycle later at the earliest. By then an arm
+that saw the template valid is accepted and holds the command off until its
+frame has read the old content. An invalidate changes no content and acts at
+once. The unit tests ``test_line_write_beside_order`` and
+``test_commit_beside_order`` in ``dv/unit/tx_frame`` cover both cases.
+
 Order frames and speculation
 ----------------------------
 

@@ -1227,18 +1227,21 @@ changes reads the value from before the change.
 Template commands
 ~~~~~~~~~~~~~~~~~
 
-Write line stores the line buffer as line 0 to 15 of the template. Write
-descriptor stores the ``TMPL_*`` descriptor registers. Commit checks the
-descriptor (length 32 to 512, field sizes 1 to 8, fields inside the message
-and not overlapping, compensation field inside the message and overlapping no
-late field), sums the template and makes it valid, or refuses it and leaves it
-invalid. The template memory is not cleared at reset, so a line that has not
-been written since reset holds unknown bytes. A commit that covers such a line
-is not refused, but its sum and the bytes its orders send are unknown.
-Invalidate makes it invalid. Arms after an invalidate are refused
+Write line stores the line buffer as line 0 to 15 of the template and makes the
+template invalid until it is committed again, so arms of it are refused
+``TEMPLATE`` and its ``TMPL_VALID`` bit is clear. Write descriptor stores the
+``TMPL_*`` descriptor registers, which take effect at the next commit. Commit
+checks the descriptor (length 32 to 512, field sizes 1 to 8, fields inside the
+message and not overlapping, compensation field inside the message and
+overlapping no late field), sums the template and makes it valid, or refuses it
+and leaves it invalid. The template memory is not cleared at reset, so a line
+that has not been written since reset holds unknown bytes. A commit that covers
+such a line is not refused, but its sum and the bytes its orders send are
+unknown. Invalidate makes it invalid. Arms after an invalidate are refused
 ``TEMPLATE``. A write, commit or invalidate of a template that an accepted
-order uses waits (busy) until that frame has read the template, so the order
-goes out with the content it was armed with.
+order uses waits (busy) until that frame has read the template, so every
+accepted order goes out with the content it was armed with, even one armed in
+the cycle the command is taken.
 
 Counters
 ~~~~~~~~

@@ -467,7 +467,7 @@ module gft_regs_file
 
   assign regs_frame_template = tmpl_req;
 
-  // Valid bits follow completed commits and invalidates
+  // Valid bits follow completed commits, invalidates and line writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tmpl_refused <= 1'b0;
@@ -480,7 +480,7 @@ module gft_regs_file
         if (!frame_regs_template.error) begin
           tmpl_sum <= frame_regs_template.sum;
         end
-      end else if (tmpl_req.op == GFT_TMPL_INVALIDATE) begin
+      end else if (tmpl_req.op != GFT_TMPL_WRITE_DESC) begin
         tmpl_valid[tmpl_req.template_id] <= 1'b0;
       end
     end

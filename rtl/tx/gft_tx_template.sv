@@ -3,6 +3,7 @@
 // free and no accepted order still has to read the template. A commit checks
 // the staged descriptor, then sums the template lines with the late and
 // compensation bytes masked and publishes the summary the arm decision uses.
+// A written line makes its template invalid until the next commit.
 module gft_tx_template
   import gft_pkg::*;
   import gft_tx_frame_pkg::*;
@@ -120,12 +121,19 @@ module gft_tx_template
   logic   [3:0] read_line;
   logic   [3:0] last_line;
   logic         blocked;
+  logic         settled;
   logic         port_free;
   logic         sum_read;
   logic         reads_done;
   logic         done;
 
   assign blocked   = frame_template_in_use[request.template_id];
+
+  // A write line or commit of a valid template first makes it invalid and
+  // acts a cycle later. An arm that saw the template valid is accepted by
+  // then and shows in frame_template_in_use, so it blocks the request until
+  // its frame has read the old content.
+  assign settled   = !valid[request.template_id];
   assign port_free = !fetch_template_read;
   assign sum_read  = state == SUMMING && !reads_done && port_free;
 
@@ -269,7 +277,7 @@ module gft_tx_template
     end else begin
       unique case (state)
         IDLE: begin
-          if (request.valid && request.op == GFT_TMPL_COMMIT && !blocked) begin
+          if (request.valid && request.op == GFT_TMPL_COMMIT && !blocked && settled) begin
             state        <= CHECK;
             sum_template <= request.template_id;
           end
@@ -301,7 +309,7 @@ module gft_tx_template
   logic write_line_now;
 
   assign write_line_now = request.valid && request.op == GFT_TMPL_WRITE_LINE && state == IDLE
-                          && !blocked && port_free;
+                          && !blocked && settled && port_free;
 
   always_comb begin
     done = 1'b0;
@@ -309,7 +317,7 @@ module gft_tx_template
       done = 1'b1;
     end else if (state == IDLE && request.valid && !blocked) begin
       unique case (request.op)
-        GFT_TMPL_WRITE_LINE: done = port_free;
+        GFT_TMPL_WRITE_LINE: done = settled && port_free;
         GFT_TMPL_WRITE_DESC: done = 1'b1;
         GFT_TMPL_COMMIT:     done = 1'b0;
         GFT_TMPL_INVALIDATE: done = 1'b1;
@@ -333,9 +341,7 @@ module gft_tx_template
       if (state == IDLE && request.valid && !blocked) begin
         unique case (request.op)
           GFT_TMPL_WRITE_DESC: staged[request.template_id] <= request.desc;
-          GFT_TMPL_INVALIDATE: valid[request.template_id] <= 1'b0;
-          GFT_TMPL_COMMIT:     valid[request.template_id] <= 1'b0;
-          default:             ;
+          default:             valid[request.template_id] <= 1'b0;
         endcase
       end
       if (state == APPLY) begin
@@ -360,8 +366,7 @@ module gft_tx_template
         template_all_info[t].valid <= valid[t]
                                       && !(state == IDLE && request.valid && !blocked
                                            && request.template_id == GFT_TEMPLATE_W'(t)
-                                           && (request.op == GFT_TMPL_INVALIDATE
-                                               || request.op == GFT_TMPL_COMMIT));
+                                           && request.op != GFT_TMPL_WRITE_DESC);
       end
     end
   end

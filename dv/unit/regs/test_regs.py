@@ -697,6 +697,33 @@ async def test_template_commands(dut):
 
 
 @cocotb.test()
+async def test_template_line_write_clears_valid(dut):
+    """A completed line write clears the template's TMPL_VALID bit, and the next commit sets it again."""
+    bench = Bench(dut, 31)
+    await bench.start()
+
+    async def command(op, template, word=0):
+        await bench.write(0x340, word << 8 | template << 4 | op)
+        for _ in range(3):
+            await bench.next_cycle()
+        dut.tmpl_ready.value = 1
+        dut.tmpl_sum.value = 0x4242
+        await bench.next_cycle()
+        dut.tmpl_ready.value = 0
+        assert not unpack(int(dut.tmpl_req.value), TMPL_FIELDS)["valid"]
+
+    await command(2, 5)
+    await command(2, 6)
+    assert await bench.read(0x348) == 0x60
+    await command(0, 5, word=2)
+    assert await bench.read(0x348) == 0x40, "line write left TMPL_VALID set"
+    await command(1, 6)
+    assert await bench.read(0x348) == 0x40, "descriptor write changed TMPL_VALID"
+    await command(2, 5)
+    assert await bench.read(0x348) == 0x60
+
+
+@cocotb.test()
 async def test_concurrent_access(dut):
     """A read and a write in flight together under random response backpressure."""
     bench = Bench(dut, 31)

@@ -5,8 +5,8 @@ import random
 
 import cocotb
 
-from txf_env import (ACK, HOST, ORDER, RETRANS, TEMPLATE_REQ, TMPL_COMMIT, TMPL_WRITE_DESC, Env,
-                     Template, compare_frame, header_length, ones_sum_bytes)
+from txf_env import (ACK, HOST, ORDER, RETRANS, TEMPLATE_REQ, TMPL_COMMIT, TMPL_WRITE_DESC,
+                     TMPL_WRITE_LINE, Env, Template, compare_frame, header_length, ones_sum_bytes)
 
 LAYOUTS = [(0, 0), (0, 1), (1, 0), (1, 1)]
 
@@ -927,6 +927,89 @@ async def test_template_waits_for_order(dut):
     assert env.mac.frames[0]["end_cycle"] <= waited + 2, "request served before the frame ended"
     compare_frame(env.mac.frames[0]["bytes"], order.expected(0))
     finish(env)
+
+
+def rewritten(template, line, fill):
+    """The template with one 32-byte line of its message replaced."""
+    data = bytearray(template.data)
+    end = min(32 * line + 32, template.length)
+    data[32 * line:end] = bytes([fill]) * (end - 32 * line)
+    return Template(data, template.fields, template.comp, template.declared)
+
+
+def line_request(template, line):
+    chunk = template.data.ljust(512, b"\0")[32 * line:32 * line + 32]
+    return dict(op=TMPL_WRITE_LINE, template_id=0, word=line, line=int.from_bytes(chunk, "little"))
+
+
+@cocotb.test()
+async def test_line_write_invalidates(dut):
+    """A line written into a valid template leaves it invalid until the next commit."""
+    env, templates = await setup(dut, seed=23, layouts=[(0, 0)])
+    rng = random.Random(23)
+    assert env.template_info(0)["valid"]
+    changed = rewritten(templates[0], 1, 0xA5)
+    status = await env.template_request(**line_request(changed, 1))
+    assert not status["error"]
+    await env.cycles(2)
+    assert not env.template_info(0)["valid"], "template still valid after a line write"
+    status = await env.template_request(op=TMPL_COMMIT, template_id=0)
+    assert not status["error"] and status["sum"] == changed.template_sum()
+    await env.cycles(2)
+    assert env.template_info(0)["valid"]
+    order = Order(env, 0, 0, changed, 0x700, late_values(rng, changed))
+    await send_order(env, order)
+    await wait_frames(env, 1)
+    compare_frame(env.mac.frames[0]["bytes"], order.expected(0))
+    finish(env)
+
+
+async def request_beside_order(env, templates, rng, requests):
+    """Template requests for template 0 taken in the cycle before its order
+    command, as for an arm that saw the template valid; the order must go out
+    with the content it was armed with."""
+    order = Order(env, 0, 0, templates[0], 0x900, late_values(rng, templates[0]))
+    for request in requests[:-1]:
+        await env.template_request(**request)
+    env.template_status = None
+    env.set(template_req=TEMPLATE_REQ.pack(valid=1, **requests[-1]))
+    await env.cycle()
+    schedule = {0: dict(cmd=order.cmd)}
+    for i, value in enumerate(order.values):
+        schedule[2 + i] = dict(late=(i, value))
+    schedule[2 + len(order.values)] = dict(commit=order.bank)
+    served = env.template_status is not None
+    for step in range(max(schedule) + 1):
+        env.set(**schedule.get(step, {}))
+        if not served:
+            env.set(template_req=TEMPLATE_REQ.pack(valid=1, **requests[-1]))
+        await env.cycle()
+        served = served or env.template_status is not None
+    await wait_frames(env, 1)
+    compare_frame(env.mac.frames[0]["bytes"], order.expected(0))
+    if not served:
+        await env.template_request(**requests[-1])
+    finish(env)
+
+
+@cocotb.test()
+async def test_line_write_beside_order(dut):
+    """A line write taken in the cycle before an order of its template reaches
+    the frame builder waits until the order has read the template."""
+    env, templates = await setup(dut, seed=24, layouts=[(0, 0)])
+    await request_beside_order(env, templates, random.Random(24),
+                               [line_request(rewritten(templates[0], 0, 0x5A), 0)])
+
+
+@cocotb.test()
+async def test_commit_beside_order(dut):
+    """The same for a commit of a new descriptor, which would move the late
+    and compensation fields under the order."""
+    env, templates = await setup(dut, seed=25, layouts=[(0, 0)])
+    desc = dict(op=TMPL_WRITE_DESC, template_id=0, length=64, late_en=1, late_offset=30,
+                late_size=2, comp_offset=50, declared_sum=0)
+    await request_beside_order(env, templates, random.Random(25),
+                               [desc, dict(op=TMPL_COMMIT, template_id=0)])
 
 
 def pure_ack(frame):
