@@ -72,7 +72,8 @@ report_checks -as_given -path_count 1
 # Worst path into each register group of the arm and start latency cycles
 foreach group {
   u_tcp_tx.u_arm.window_room_s0* u_tcp_tx.u_arm.length_after_s0* u_tcp_tx.u_arm.length_prev_s0*
-  u_tcp_tx.u_arm.mss_s0* u_tcp_tx.u_arm.quota_bad_s0 u_tcp_tx.u_arm.undecided_valid
+  u_tcp_tx.u_arm.mss_s0* u_tcp_tx.u_arm.quota_bad_s0 u_tcp_tx.u_arm.pool_bad_s0
+  u_tcp_tx.u_arm.pool_short_s0 u_tcp_tx.u_arm.undecided_valid
   u_tcp_tx.u_status.window_room_q* u_pcs_tx.pcstx_gbx_block* u_tcp_tx.u_timer.due_need*
 } {
   puts "group $group"
