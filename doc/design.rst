@@ -577,6 +577,15 @@ starting point for layout.
      - Worst setup slack
      - Failing endpoints
      - Cells
+   * - ``make synth``, this design with an abort's cells in the arm's pool
+       and quota checks from the cycle after the abort
+     - +407.2 ps
+     - 0
+     - 291,757
+   * - ``make synth``, the design just before that change
+     - +392.7 ps
+     - 0
+     - 294,026
    * - ``make synth``, the merged design with the window and MSS compares
        in the arm's decision cycle
      - +405.9 ps
@@ -646,14 +655,39 @@ into each group of registers in the two speed builds.
      - +948.4 ps
 
 The window flags of the table have since given way to compares in the
-decision cycle. In ``make synth`` of the merged design the strategy port now
-reaches the registered window room with a slack of +739.1 ps, the registered
-MSS with +759.4 ps and the message length plus a committing order's length
-with +433.8 ps. The decision reaches the undecided order's valid bit with
-a slack of +921.5 ps.
+decision cycle. The next table gives the worst path into each register of
+the decision stage in the last two ``make synth`` runs of the first table.
+The speed goal restructures the whole arm logic on every run, so a path
+moves by some tens of picoseconds either way with no change of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Path from the strategy port
+     - Before the release change
+     - This design
+   * - Registered window room (``window_room_s0``)
+     - +734.9 ps
+     - +704.2 ps
+   * - Registered MSS (``mss_s0``)
+     - +802.3 ps
+     - +743.8 ps
+   * - Message length plus a committing order's (``length_after_s0``)
+     - +545.3 ps
+     - +523.1 ps
+   * - Quota flag (``quota_bad_s0``)
+     - +629.6 ps
+     - +573.7 ps
+   * - Pool flags (``pool_bad_s0``, ``pool_short_s0``)
+     - +763.2 ps, +646.6 ps
+     - +729.2 ps, +715.4 ps
+   * - Decision into the undecided order's valid bit
+     - +934.4 ps
+     - +1,010.5 ps
 
 The worst paths of ``make synth`` run from the late word port into the
-compensation register (+405.9 ps in the merged design), which this work did
+compensation register (+407.2 ps in this design), which this work did
 not touch, and its log
 gives the worst path into each of the groups above. The latest path by the
 layout estimate is the last transmit stage, from the frame builder's current

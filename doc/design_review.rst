@@ -230,10 +230,13 @@ the transmit MAC. Top-level tests are in ``dv/top``, unit tests in
        one cycle old, so abort rounds of 4-cell orders were refused
        ``QUOTA``.
      - medium
-     - The arm adds back the reservation, commit and release of the previous
-       cycle that the room registers have not seen.
+     - The arm adds back the reservation and commit of the previous cycle
+       that the room registers have not seen, and the release of an abort in
+       either of the two cycles before the arm, which the pool counts and the
+       room registers have not seen.
      - ``abort_rounds_keep_prefetch`` (``dv/unit/txctl``),
-       ``quota_arm_next_to_reservation``,
+       ``quota_arm_next_to_reservation``, ``quota_arm_after_abort``,
+       ``pool_arm_after_abort``,
        ``window_for_one_message_after_commit`` (``dv/unit/tcp_tx``)
    * - DR-29
      - The BER monitor cleared high BER one cycle after block lock fell, so

@@ -12,7 +12,25 @@ the same way for surviving faults, named by their id.
 Failing tests and surviving faults
 ----------------------------------
 
-No test is known to fail, and no planted fault survived the last mutation run.
+No planted fault survived the last mutation run. These tests fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``test_host_short_10g``
+     - At 10G a host frame of one or two transfers (up to 16 bytes) is taken
+       whole by the block builder before a load cycle comes for its start
+       block. The start block then waits in the pre-block FIFO for good, and
+       every later host frame waits behind it until the next reset.
+   * - ``test_abort_rearm``
+     - An order armed in the cycle a waiting order is aborted, when that order
+       was due to start, misses that cycle's load and waits a cycle as a
+       pending order. At 10G the next load comes two or three cycles later,
+       so the start block is taken five cycles after the first take cycle at
+       or after the arm, past the limit of 3.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -87,6 +105,13 @@ Features not built and weaknesses
        ended, because the testbench cannot tell a retransmission's start
        block from the order's until the frame ends. The loss-free random
        runs arm as soon as the order's start block is loaded.
+   * - ``TMPL_VALID`` while a template command is busy
+     - The register keeps its own copy of the valid bits and updates it when
+       a template command completes. A line write, commit or invalidate makes
+       the template invalid for arms when the frame builder takes it, which
+       can be cycles earlier if an order of the template is still being sent,
+       so while ``TMPL_STATUS`` shows busy the bit can read 1 for a template
+       whose arms are already refused ``TEMPLATE``.
    * - Interrupt on a dropped host frame
      - The specification names ``IRQ_STATUS`` bit 2 "host frame dropped"
        and does not say whether a frame from the host dropped for its
