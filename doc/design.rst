@@ -266,7 +266,10 @@ clears the valid bit and acts a cycle later at the earliest. By then an arm
 that saw the template valid is accepted and holds the command off until its
 frame has read the old content. An invalidate changes no content and acts at
 once. The unit tests ``test_line_write_beside_order`` and
-``test_commit_beside_order`` in ``dv/unit/tx_frame`` cover both cases.
+``test_commit_beside_order`` in ``dv/unit/tx_frame`` cover both cases, and the
+template checker asserts that no line is written and no live descriptor
+changes while the template is valid or in use (``a_line_write_idle``,
+``a_desc_idle``).
 
 Order frames and speculation
 ----------------------------

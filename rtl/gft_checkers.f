@@ -13,5 +13,6 @@ rtl/checkers/gft_tcp_tx_checker.sv
 rtl/checkers/gft_tx_arb_checker.sv
 rtl/checkers/gft_tx_block_checker.sv
 rtl/checkers/gft_tx_frame_checker.sv
+rtl/checkers/gft_tx_template_checker.sv
 rtl/checkers/gft_tx_header_checker.sv
 rtl/checkers/gft_tx_pool_checker.sv

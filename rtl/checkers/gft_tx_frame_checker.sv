@@ -4,56 +4,51 @@ module gft_tx_frame_checker
 (
     /* verilator lint_off UNUSEDSIGNAL */
     // Struct ports are taken whole; each property reads a few fields
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     gbx_frame_load,
-    input logic                                     arb_frame_cmd_valid,
-    input gft_frame_cmd_t                           arb_frame_cmd,
-    input logic                                     frame_arb_ready,
-    input logic                                     frame_mactx_valid,
-    input gft_preblock_t                            frame_mactx_preblock,
-    input logic                                     frame_mactx_start,
-    input logic                                     frame_mactx_start_lane4,
-    input logic               [                1:0] mactx_frame_start_ok,
-    input logic                                     mactx_frame_end,
-    input gft_frame_end_t                           frame_all_frame_end,
-    input gft_order_event_t                         frame_tcptx_late_miss,
-    input gft_order_event_t                         frame_tcptx_no_commit,
-    input logic                                     head_comp,
-    input logic                                     head_late,
-    input logic               [GFT_LATE_FIELDS-1:0] late_missing,
-    input logic               [                2:0] fifo_count,
-    input logic               [                1:0] report_count,
-    input logic                                     flush_valid,
-    input logic                                     end_now,
-    input logic                                     pending_order_valid,
-    input logic                                     pending_order_dropped,
-    input logic               [      GFT_TAG_W-1:0] pending_order_tag,
-    input logic                                     pending_other_valid,
-    input logic                                     current_valid,
-    input gft_frame_kind_e                          current_kind,
-    input logic                                     current_bank,
-    input logic                                     current_started,
-    input logic                                     current_reported,
-    input logic                                     current_popped_all,
-    input logic                                     current_muted,
-    input logic                                     current_overflow,
-    input logic                                     current_dropped,
-    input logic                                     start_now,
-    input gft_frame_cmd_t                           start_cmd,
-    input logic               [   GFT_SESSIONS-1:0] header_image_ready,
-    input logic                                     block_push,
-    input logic                                     block_push_second,
-    input gft_session_op_t                          sess_frame_op,
-    input logic                                     image_writing,
-    input logic                                     pool_data_taken,
-    input logic                                     fetching_pool,
-    input gft_host_read_t                           frame_slow_host_read,
-    input logic                                     template_write,
-    input logic               [ GFT_TEMPLATE_W-1:0] template_write_id,
-    input gft_template_info_t                       template_info          [GFT_TEMPLATES],
-    input gft_template_desc_t                       template_desc          [GFT_TEMPLATES],
-    input logic               [  GFT_TEMPLATES-1:0] template_in_use
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   gbx_frame_load,
+    input logic                                   arb_frame_cmd_valid,
+    input gft_frame_cmd_t                         arb_frame_cmd,
+    input logic                                   frame_arb_ready,
+    input logic                                   frame_mactx_valid,
+    input gft_preblock_t                          frame_mactx_preblock,
+    input logic                                   frame_mactx_start,
+    input logic                                   frame_mactx_start_lane4,
+    input logic             [                1:0] mactx_frame_start_ok,
+    input logic                                   mactx_frame_end,
+    input gft_frame_end_t                         frame_all_frame_end,
+    input gft_order_event_t                       frame_tcptx_late_miss,
+    input gft_order_event_t                       frame_tcptx_no_commit,
+    input logic                                   head_comp,
+    input logic                                   head_late,
+    input logic             [GFT_LATE_FIELDS-1:0] late_missing,
+    input logic             [                2:0] fifo_count,
+    input logic             [                1:0] report_count,
+    input logic                                   flush_valid,
+    input logic                                   end_now,
+    input logic                                   pending_order_valid,
+    input logic                                   pending_order_dropped,
+    input logic             [      GFT_TAG_W-1:0] pending_order_tag,
+    input logic                                   pending_other_valid,
+    input logic                                   current_valid,
+    input gft_frame_kind_e                        current_kind,
+    input logic                                   current_bank,
+    input logic                                   current_started,
+    input logic                                   current_reported,
+    input logic                                   current_popped_all,
+    input logic                                   current_muted,
+    input logic                                   current_overflow,
+    input logic                                   current_dropped,
+    input logic                                   start_now,
+    input gft_frame_cmd_t                         start_cmd,
+    input logic             [   GFT_SESSIONS-1:0] header_image_ready,
+    input logic                                   block_push,
+    input logic                                   block_push_second,
+    input gft_session_op_t                        sess_frame_op,
+    input logic                                   image_writing,
+    input logic                                   pool_data_taken,
+    input logic                                   fetching_pool,
+    input gft_host_read_t                         frame_slow_host_read
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -217,35 +212,6 @@ module gft_tx_frame_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     gbx_frame_load && frame_mactx_valid && frame_mactx_preblock.mute);
 
-  // What an order sends changes only while no arm can take the template and
-  // no accepted order still reads it, so its sum always matches its bytes.
-  a_template_line_write_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      template_write |-> !template_info[template_write_id].valid
-                         && !template_in_use[template_write_id])
-  else
-    $error("gft_tx_frame: line written into template %0d while valid or in use", template_write_id);
-
-  for (genvar t = 0; t < GFT_TEMPLATES; t++) begin : g_template
-    gft_template_desc_t desc_before;
-    logic               quiet_before;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        desc_before  <= '0;
-        quiet_before <= 1'b1;
-      end else begin
-        desc_before  <= template_desc[t];
-        quiet_before <= !template_info[t].valid && !template_in_use[t];
-      end
-    end
-
-    a_template_desc_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        template_desc[t] != desc_before |-> quiet_before)
-    else $error("gft_tx_frame: descriptor of template %0d changed while valid or in use", t);
-  end
-
   c_tail_error :
   cover property (@(posedge clk) disable iff (!rst_n)
     gbx_frame_load && current_overflow && frame_mactx_valid && frame_mactx_preblock.error);
@@ -299,10 +265,5 @@ bind gft_tx_frame gft_tx_frame_checker u_tx_frame_checker (
                    || u_header.act_summed),
     .pool_data_taken(u_fetch.pool_return),
     .fetching_pool(u_fetch.source == 2'd2),
-    .frame_slow_host_read(frame_slow_host_read),
-    .template_write(u_template.write_line_now),
-    .template_write_id(u_template.request.template_id),
-    .template_info(frame_all_template_info),
-    .template_desc(template_desc),
-    .template_in_use(template_in_use)
+    .frame_slow_host_read(frame_slow_host_read)
 );

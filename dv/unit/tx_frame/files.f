@@ -13,6 +13,7 @@ rtl/tx/gft_tx_frame.sv
 rtl/common/gft_crc32_pkg.sv
 rtl/tx/gft_mac_tx.sv
 rtl/checkers/gft_tx_frame_checker.sv
+rtl/checkers/gft_tx_template_checker.sv
 rtl/checkers/gft_tx_header_checker.sv
 rtl/checkers/gft_tx_block_checker.sv
 rtl/checkers/gft_mac_tx_checker.sv
