@@ -7,7 +7,9 @@ reasoning, one row each with its reason. ``make test`` reads it: a failing test
 named here in double backquotes (``test_name`` or ``module.test_name``) is
 reported as a known failure and does not fail the run, and a listed test that
 passes is reported so that its row can be removed. ``make mutants`` reads it in
-the same way for surviving faults, named by their id.
+the same way for surviving faults, named by their id, and ``make coverage``
+for test-plan cover points that were not hit, named as ``name`` or
+``module: name``. A missed point that is not named here fails the report.
 
 Failing tests and surviving faults
 ----------------------------------

@@ -964,8 +964,10 @@ handler's cover points are the labelled cover properties of its checkers,
 which the report reads from Verilator's data. The target is 90 % of lines and
 90 % of branches. The report fails below either figure in either block, and also on a test that failed or did not run, a missing
 coverage file, a line of coverage data that it cannot parse and an exclusion
-that matches no point. A cover point that was not hit is listed as missed
-and goes into the known issues. The report writes the
+that matches no point. A cover point that was not hit also fails the report,
+unless the block's known-issues list names it in double backquotes (``name``
+or ``module: name``). In a run of some test folders only (``TESTS``), the
+points of tests that did not run are printed and not judged. The report writes the
 missed lines and branches to ``build/coverage/missed.txt`` and the annotated
 sources to ``build/coverage/annotated``.
 

@@ -7,7 +7,9 @@ by reasoning, one row each with its reason. make test reads it the same way
 as the engine's list: a failing test named here in double backquotes is
 reported as a known failure and does not fail the run, and a listed test that
 passes is reported so that its row can be removed. make mutants reads it
-for the feed handler's surviving faults, named by their id.
+for the feed handler's surviving faults, named by their id, and make coverage
+for the checkers' cover points that were not hit, named as ``label`` or
+``checker: label``. A missed point that is not named here fails the report.
 
 Failing tests and surviving faults
 ----------------------------------

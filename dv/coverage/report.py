@@ -17,6 +17,9 @@ EXCLUSIONS = HERE / "exclusions.csv"
 COVER_POINTS = HERE / "cover_points.csv"
 TARGET_PERCENT = 90.0
 BLOCKS = {"engine": "Engine", "feed": "Feed handler"}
+KNOWN_ISSUES = {"engine": ROOT / "doc" / "known_issues.rst",
+                "feed": ROOT / "doc" / "feed" / "known_issues.rst"}
+DEFAULT_FOLDERS = {"engine": ["dv/unit/*", "dv/top"], "feed": ["dv/feed/unit/*", "dv/feed/top"]}
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(?P<keys>.*)' (?P<count>\d+)$")
 
@@ -239,8 +242,59 @@ def cover_point_report(folders, summary, covers, problems):
             problems.append(f"cover_points.csv row {number}: {name} listed twice")
         listed.add((module, name))
         ran = module in checkers or any(run["module"] == module for run in data["runs"])
-        report.append((module, name, hits[(module, name)], ran))
+        report.append((module, name, hits[(module, name)], ran, point_block(module)))
     return report
+
+
+def point_block(module):
+    """The feed handler's points are its checkers' labels and its own test modules."""
+    if module.startswith("gft_feed") or any((ROOT / "dv" / "feed").rglob(f"{module}.py")):
+        return "feed"
+    return "engine"
+
+
+def listed_points(block):
+    """Names in double backquotes in the block's known-issues list."""
+    path = KNOWN_ISSUES[block]
+    if not path.is_file():
+        raise Failure(f"missing {path.relative_to(ROOT)}")
+    return set(re.findall(r"``([^`]+)``", path.read_text()))
+
+
+def full_run(block, folders):
+    """Every test folder of the block ran, as in make coverage without TESTS."""
+    expected = set()
+    for pattern in DEFAULT_FOLDERS[block]:
+        expected |= {str(path.relative_to(ROOT)) for path in ROOT.glob(pattern) if path.is_dir()}
+    return expected <= set(folders)
+
+
+def judge_cover_points(cover_points, judged, known, folders, problems):
+    """Print every point. A missed one fails unless its block's known issues name it,
+    as ``name`` or ``module: name``.
+
+    A point whose test did not run fails in a run of all the block's folders. In a
+    run of some folders only, it is printed as not run and not judged.
+    """
+    complete = {block: full_run(block, folders) for block in judged}
+    missed = [row for row in cover_points if not row[2]]
+    print(f"\nCover points: {len(cover_points) - len(missed)} of {len(cover_points)} hit")
+    not_judged = 0
+    for module, name, count, ran, block in cover_points:
+        if count:
+            state = f"{count} hits"
+        elif block not in judged or (not ran and not complete[block]):
+            state = "MISSED, not judged" if ran else "not run, not judged"
+            not_judged += 1
+        elif name in known[block] or f"{module}: {name}" in known[block]:
+            state = "MISSED, a known issue"
+        else:
+            state = "MISSED" if ran else "MISSED (test not run)"
+            problems.append(f"cover point {name} of {module} missed and not in the known issues")
+        print(f"  {module:34} {name:40} {state}")
+    if not_judged:
+        print(f"  {not_judged} points of blocks or tests outside this run not judged")
+    return len(cover_points) - not_judged
 
 
 def main():
@@ -277,6 +331,7 @@ def main():
         points = parse_coverage(merged, problems)
         lines, branches, excluded, covers = measure(points, exclusions)
         cover_points = cover_point_report(folders, summary, covers, problems)
+        known = {block: listed_points(block) for block in judged}
     except (Failure, OSError, ValueError, subprocess.CalledProcessError) as error:
         print(f"FAIL {error}")
         print("coverage: 0 passed, 1 failed")
@@ -312,12 +367,7 @@ def main():
         if not rule.used and rule.block in judged:
             problems.append(f"exclusion {rule.shown} matches no coverage point")
 
-    missed = [row for row in cover_points if not row[2]]
-    # A missed point is listed, not failed: it goes to the known issues with its reason
-    print(f"\nCover points: {len(cover_points) - len(missed)} of {len(cover_points)} hit")
-    for test, name, count, ran in cover_points:
-        state = f"{count} hits" if count else ("MISSED" if ran else "MISSED (test not run)")
-        print(f"  {test:34} {name:40} {state}")
+    points_judged = judge_cover_points(cover_points, judged, known, folders, problems)
 
     # Missed lines and branches, for finding tests to add
     with open(build / "missed.txt", "w") as report:
@@ -347,8 +397,8 @@ def main():
         print(f"{BLOCKS[block].lower()}: line {line_percent:.1f}%, branch {branch_percent:.1f}%, "
               f"target {TARGET_PERCENT:.0f}%")
     print(f"coverage {'FAILED' if problems else 'passed'}")
-    # Test runs and two targets per block, each a check
-    checks = test_count + 2 * len(judged)
+    # Test runs, two targets per block and the judged cover points, each a check
+    checks = test_count + 2 * len(judged) + points_judged
     print(f"coverage: {max(0, checks - len(problems))} passed, {len(problems)} failed")
     return 1 if problems else 0
 
