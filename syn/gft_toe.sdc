@@ -12,6 +12,12 @@ set strategy_min_delay 20
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Setup keeps 50 ps for the cycle jitter of the clock divided down from the SerDes (20 ps) and
+# for clock skew and on-chip variation, which the corner libraries do not model (30 ps). Hold
+# keeps 20 ps for the skew and variation alone, since both ends of a hold check see the same edge.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
 set strategy_inputs [get_ports {stg_toe_arm_* stg_toe_late_* stg_toe_commit stg_toe_abort}]
 set other_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set other_inputs [delete_from_list $other_inputs $strategy_inputs]

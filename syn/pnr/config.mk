@@ -23,10 +23,14 @@ export CORNER = WC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Port delays follow the unit's own clock tree once it is built (see unit.sdc). The hook times them
-# so and repairs timing in place of the flow's repair after the clock tree.
+# Port delays and the reset follow the unit's own clock tree once it is built (see unit.sdc). The
+# hook times them so and repairs timing in place of the flow's repair after the clock tree.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PNR_ROOT)/syn/pnr/port_clock.tcl
+
+# Hold is repaired to 10 ps past the SDC's hold uncertainty, so that the wires of detailed routing,
+# which no repair follows, leave a repaired path above zero.
+export HOLD_SLACK_MARGIN = 10
 
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1

@@ -2,11 +2,16 @@
 
 set clock_period 2560
 
-# A unit port is a share of a path that crosses units, so each side gets a fifth of the period.
-set io_max_delay 512
-set io_min_delay 20
-
 create_clock -name clk -period $clock_period [get_ports clk]
+
+# Clock uncertainty, as in syn/gft_toe.sdc. Setup keeps 50 ps for the cycle jitter of the clock
+# divided down from the SerDes (20 ps) and for skew between the unit trees and on-chip variation,
+# which the corner libraries do not model (30 ps). Hold keeps 20 ps for the skew and variation
+# alone, since both ends of a hold check see the same edge.
+set setup_uncertainty 50
+set hold_uncertainty 20
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # In the block every register hangs on one balanced clock tree, so the neighbouring unit's register
 # at the far end of a port path sees the clock about as late as ours. Until the tree is built the
@@ -22,12 +27,67 @@ if {[info exists ::port_clock_leaves]} {
   set late_leaf [list -reference_pin [get_pins $late_pin]]
 }
 
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -clock clk -max $io_max_delay {*}$late_leaf $data_inputs
-set_input_delay -clock clk -min $io_min_delay {*}$early_leaf $data_inputs
-set_output_delay -clock clk -max $io_max_delay {*}$early_leaf [all_outputs]
-set_output_delay -clock clk -min $io_min_delay {*}$late_leaf [all_outputs]
+# Port budgets from budgets.tcl. A port that no row names carries a constant or is read by nothing
+# in the engine, so its input counts from the edge and its output may take the whole period. The
+# uncertainty of a path between units is charged once, at the register that captures it, so an
+# output port is given it back.
+set budget_file [file join [file dirname [info script]] budgets.tcl]
+if {![file exists $budget_file]} {
+  # The flow reads a copy of this file in its results folder
+  set budget_file [file join [file dirname $::env(PNR_SDC)] budgets.tcl]
+}
+source $budget_file
 
-# rst_n only reaches the asynchronous inputs of the reset synchronizer at the top, so in a unit it is
-# the synchronized reset and is not timed as data.
-set_false_path -from [get_ports rst_n]
+# The router's current_design gives the name, synthesis gives a handle
+set unit [current_design]
+if {![regexp {^gft_\w+$} $unit]} {
+  set unit [get_name $unit]
+}
+
+proc budget_ports {port bits} {
+  if {$bits eq {}} {
+    return [get_ports $port]
+  }
+  set names {}
+  foreach range $bits {
+    lassign [split $range -] first last
+    if {$last eq {}} {
+      set last $first
+    }
+    for {set bit $first} {$bit <= $last} {incr bit} {
+      lappend names "$port\[$bit\]"
+    }
+  }
+  return [get_ports $names]
+}
+
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -clock clk -max 0 {*}$late_leaf $data_inputs
+set_input_delay -clock clk -min 0 {*}$early_leaf $data_inputs
+set_output_delay -clock clk -max [expr {-$setup_uncertainty}] {*}$early_leaf [all_outputs]
+set_output_delay -clock clk -min $hold_uncertainty {*}$late_leaf [all_outputs]
+
+foreach {row_unit port direction bits boundary early} $port_budgets {
+  if {$row_unit ne $unit} {
+    continue
+  }
+  set ports [budget_ports $port $bits]
+  if {$direction eq "in"} {
+    set_input_delay -clock clk -max $boundary {*}$late_leaf $ports
+    set_input_delay -clock clk -min $early {*}$early_leaf $ports
+  } else {
+    set_output_delay -clock clk -max [expr {$clock_period - $boundary - $setup_uncertainty}] {*}$early_leaf $ports
+    set_output_delay -clock clk -min [expr {$hold_uncertainty - $early}] {*}$late_leaf $ports
+  }
+}
+
+# rst_n is the engine's synchronized reset. Before placement it has no buffer tree, so it is not
+# timed. Once the tree is built it is a synchronous input: half the period goes to the engine's
+# tree from the synchronizer to this unit, the rest to the unit's own tree and the recovery time.
+if {[info exists ::port_clock_leaves]} {
+  unset_path_exceptions -from [get_ports rst_n]
+  set_input_delay -clock clk -max [expr {$clock_period / 2}] {*}$late_leaf [get_ports rst_n]
+  set_input_delay -clock clk -min 0 {*}$early_leaf [get_ports rst_n]
+} else {
+  set_false_path -from [get_ports rst_n]
+}
