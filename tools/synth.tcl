@@ -69,6 +69,11 @@ puts "failing endpoints $failing"
 report_checks -as_given -path_count 10 -format end
 report_checks -as_given -path_count 1
 
+# Reset release: the synchronizer's output to the reset pin of every flop (recovery)
+puts "reset tree"
+report_checks -as_given -from [get_cells u_reset_sync.second_stage*] -path_count 1
+report_checks -as_given -from [get_cells u_reset_sync.second_stage*] -path_count 3 -format end
+
 # Worst path into each register group of the arm and start latency cycles
 foreach group {
   u_tcp_tx.u_arm.window_room_s0* u_tcp_tx.u_arm.length_after_s0* u_tcp_tx.u_arm.length_prev_s0*
