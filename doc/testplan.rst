@@ -52,7 +52,11 @@ times a cycle.
        block of each late field and of the terminate character), pool
        occupancy (cells per message, per-session count against quota, free
        cells), the arm decision in its priority order, and the done outcome of
-       every accepted order.
+       every accepted order. An order's cells go back to the model at its
+       done, but the reply check counts the cells of an aborted order as
+       free for every arm from the cycle after the abort. After a late miss
+       or a missing commit, whose release has no stated cycle, it allows the
+       code with and without them.
    * - Strategy driver
      - Places arm, late words, commit and abort in exact cycles, checks the
        reply two cycles after the arm and the done against the model.
@@ -264,6 +268,34 @@ Tests
        the cycle its start block falls due. Every arm must be accepted, the
        one in the abort cycle included.
      - 25G and 10G in two phases
+     -
+   * - ``test_abort_rearm``
+     - A committed 96-byte order is on the wire and a 64-byte order of the
+       same session waits behind it. In cycle t the waiting order is aborted
+       and a 64-byte order in the same start lane is armed, with t from 6
+       cycles before to 6 cycles after the load of the terminate block
+       ahead, and the frame ahead armed at each of the five offsets of the
+       request pattern. The new order's start block must be taken exactly at
+       the later of the first take cycle at or after t+2 (t+2 at 25G) and
+       the take of the first block the gap rule allows after the last frame
+       before it, which is the aborted frame when its start block was
+       already loaded. At 10G, where the gap rule does not bind, that is no
+       later than three cycles after the first take cycle at or after t.
+     - order armed in the abort cycle of a waiting order, dropped or
+       started
+     -
+   * - ``test_arm_after_abort_release``
+     - At 25G a one-cell order is armed, aborted 2 or 5 cycles later (its
+       frame has started and ends in an error block), and a one-cell order
+       is armed 0 to 4 cycles after the abort. On session 7 at
+       ``STG_QUOTA`` 1 the arm must be refused ``QUOTA`` in the abort cycle
+       and accepted from the cycle after it. With 511 cells held by
+       committed, unacknowledged messages of sessions 3 and 4 (``POOL_FREE``
+       1), the order of session 1 is aborted and the arm on session 2 must
+       be refused ``POOL`` in the abort cycle and accepted from the cycle
+       after it. ``POOL_FREE`` and ``SNAP_CELLS`` must match the model
+       afterwards.
+     - arm on the quota or the pool cell that an abort just released
      -
    * - ``test_corner_early_late_word``
      - A late word in the arm cycle or the next one, after a committed order
@@ -700,6 +732,18 @@ Tests
        the start of a waiting order.
      - host frame past its bound under full order load
      -
+   * - ``test_host_short_10g``
+     - At 10G on an idle line with ``HOST_BOUND`` 256, a host frame of 1 to
+       24 bytes is followed at once by a 200-byte frame, with the first word
+       placed at each of the five offsets of the request pattern, in two
+       bench phases. Each frame must start within ``HOST_BOUND`` plus one
+       longest frame plus 16 cycles of the cycle it was complete, go out
+       once and in order (the short one padded to 60 bytes), and
+       ``HOST_LEVEL`` 27:16 must read 0 and ``host_tx_frame`` count 2
+       afterwards. A case that fails is followed by a new reset, because a
+       stuck host path would fail every later case.
+     - host frames of one, two and three words at 10G, every pattern offset
+     -
    * - ``test_rules_regs``
      - ``IRQ_STATUS`` keeps its bits on a write of zeros and clears them on a
        write of ones, and ``toe_host_irq`` follows ``IRQ_MASK``. An order goes
@@ -767,6 +811,21 @@ Tests
        refused ``TEMPLATE``.
      - write line, commit and invalidate while an order holds the template,
        a command written while busy
+     -
+   * - ``test_template_line_write``
+     - A line is written into a valid, committed 64-byte template (line 0
+       over the bytes before the late field, then line 1 beside the
+       compensation field) with no commit after it, and an order of the
+       template is armed, given its late word and committed. The order must
+       either go out with the message of the last commit, the template
+       staying valid, or be refused ``TEMPLATE`` with the ``TMPL_VALID`` bit
+       clear. The test reads which of the two Template commands states and
+       then requires that one, and accepts either while it states neither.
+       A commit then gives the sum of the written message, and the next
+       order carries it. Every frame at the peer must have valid checksums,
+       the peer's stream must be exactly the committed messages, and tshark
+       must find nothing.
+     - order after a line write and a commit
      -
 
 Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no

@@ -84,14 +84,27 @@ Features not built and weaknesses
      - Reason
    * - A feed's last packet freed as not adjacent
      - A stored packet that fits neither chain is freed and found again only
-       by a later packet or heartbeat. If it is the last packet of a feed and
-       no heartbeat follows, the stream stops before it with no gap marker.
+       by a later packet, heartbeat or session end. If it is the last packet
+       of a feed and none of these follows, the stream stops before it with
+       no gap marker.
    * - Route answer at its limit
      - The worst-case route answer comes exactly 12 cycles after the request
        (an earlier event of the feed, the other line's request for the same
        feed first, then a store grant), which the parser's delay FIFO of 16
        words holds with one word to spare. The parser and decision checkers
        assert both limits.
+   * - Feed state while a session end drains
+     - Between a session end and its marker each gap is declared lost through
+       the gap timer loaded with zero, and the marker itself goes out through
+       an empty gap at the end's sequence number. ``FEED_STATE.GAP`` therefore
+       reads 1 and ``FEED_GAP_END`` the end's sequence number during these
+       steps, and for as long as a full output holds them back, although the
+       feed waits for no line.
+   * - Host commands behind a session end
+     - A host command waits until the session-end marker is sent. The marker
+       follows the feed's held and front chains, so while the strategy holds
+       ``tready`` low with the output full, ``COMMAND_PENDING`` stays set and
+       a ``DISABLE`` does not free the chains.
    * - Heartbeats while learning
      - A heartbeat that arrives while a feed learns its ``expected`` is
        judged against the old value and can open a gap that the first good
