@@ -14,25 +14,7 @@ for test-plan cover points that were not hit, named as ``name`` or
 Failing tests and surviving faults
 ----------------------------------
 
-No planted fault survived the last mutation run. These tests fail.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``test_host_short_10g``
-     - At 10G a host frame of one or two transfers (up to 16 bytes) is taken
-       whole by the block builder before a load cycle comes for its start
-       block. The start block then waits in the pre-block FIFO for good, and
-       every later host frame waits behind it until the next reset.
-   * - ``test_abort_rearm``
-     - An order armed in the cycle a waiting order is aborted, when that order
-       was due to start, misses that cycle's load and waits a cycle as a
-       pending order. At 10G the next load comes two or three cycles later,
-       so the start block is taken five cycles after the first take cycle at
-       or after the arm, past the limit of 3.
+No planted fault survived the last mutation run, and no test fails.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -115,3 +97,22 @@ Features not built and weaknesses
        length sets it. The engine sets it for a frame for the host dropped
        at the FIFO and not for ``host_tx_drop``. test_rules_host checks the
        first and records the second.
+   * - Release cycle of a late miss or missing commit
+     - The specification gives the cycle from which cells released by an
+       abort count as free, but not for the cells of an order aborted by a
+       late miss (``LATE_MISS``) or a missing commit (``NO_COMMIT``). The
+       engine releases them in the same way, and no test checks an arm in
+       the cycle after such an abort.
+   * - Order tag of the pool copy after a replaced order
+     - The pool copy unit tells the blocks of two orders apart by a one-bit
+       tag. When a dropped order is replaced by the next one in the same
+       cycle, two orders follow each other with no cycle between them, and
+       the tag holds with no margin: a third order in flight would alias the
+       first. This comes from reading the code, and no test or assertion
+       shows that a third order can never be in flight.
+   * - Flush report of a dropped frame beside a yield
+     - When the current frame is dropped in the cycle another frame yields,
+       the flush report of the dropped order is not sent. Every unit that
+       reads frame-end reports skips a flushed order report, so no state
+       depends on it. This comes from reading the code, and no test reaches
+       the case.
