@@ -266,8 +266,14 @@ Tests
      - An arm 0 to 4 cycles after an abort, with the aborted order on the
        wire or still waiting behind a 512-byte frame, the abort swept around
        the cycle its start block falls due. Every arm must be accepted, the
-       one in the abort cycle included.
-     - 25G and 10G in two phases
+       one in the abort cycle included. The abort follows the start take or
+       the frame ahead, so the bench phase alone does not move it in the
+       request pattern. At 10G the abort on the wire is therefore delayed by
+       0 to 4 cycles, and for each case and gap the abort must have met all
+       five positions of the pattern, told apart by the distances to the
+       next two takes seen at the gearbox.
+     - 25G and 10G in two phases, every position of the pattern for the
+       abort
      -
    * - ``test_abort_rearm``
      - A committed 96-byte order is on the wire and a 64-byte order of the
@@ -281,21 +287,31 @@ Tests
        before it, which is the aborted frame when its start block was
        already loaded. At 10G, where the gap rule does not bind, that is no
        later than three cycles after the first take cycle at or after t.
+       In each 10G bench, the cases in which the waiting order is dropped
+       right before its own slot (that slot is the first take at or after
+       t+2) must have put t on all five positions of the request pattern,
+       told apart by the distances to the next two takes seen at the
+       gearbox.
      - order armed in the abort cycle of a waiting order, dropped or
-       started
+       started, every position of the pattern at 10G
      -
-   * - ``test_arm_after_abort_release``
-     - At 25G a one-cell order is armed, aborted 2 or 5 cycles later (its
-       frame has started and ends in an error block), and a one-cell order
-       is armed 0 to 4 cycles after the abort. On session 7 at
+   * - ``test_arm_after_abort_release``, ``test_arm_after_abort_release_10g``
+     - A one-cell order is armed, aborted 2 or 5 cycles later (its frame
+       has started and ends in an error block, or at 10G is sometimes
+       dropped before its start block), and a one-cell order is armed 0 to
+       4 cycles after the abort (0 to 2 at 10G). On session 7 at
        ``STG_QUOTA`` 1 the arm must be refused ``QUOTA`` in the abort cycle
        and accepted from the cycle after it. With 511 cells held by
        committed, unacknowledged messages of sessions 3 and 4 (``POOL_FREE``
        1), the order of session 1 is aborted and the arm on session 2 must
        be refused ``POOL`` in the abort cycle and accepted from the cycle
        after it. ``POOL_FREE`` and ``SNAP_CELLS`` must match the model
-       afterwards.
-     - arm on the quota or the pool cell that an abort just released
+       afterwards. At 10G the first arm is placed at each of the five
+       offsets of the request pattern, and for each abort delay and gap the
+       abort must have met all five positions, told apart by the distances
+       to the next two takes seen at the gearbox.
+     - arm on the quota or the pool cell that an abort just released, both
+       speeds, every position of the pattern at 10G
      -
    * - ``test_corner_early_late_word``
      - A late word in the arm cycle or the next one, after a committed order

@@ -5,7 +5,7 @@ import cocotb
 from env import regmap as rm
 from env.model import Template
 from env.tb import wait_done, wait_reply
-from scenarios.corner import bench_setup, each_speed, load_of
+from scenarios.corner import bench_setup, each_speed, load_of, pattern_position
 
 SESSION = 0
 AHEAD = 0
@@ -71,9 +71,13 @@ async def case(tb, arm_offset, shift, results, failures):
     seen = order.start_take
     first_take = tb.take_cycle_at_or_after(t)
     waiting_started = waiting.frame_start is not None
+    # The waiting order was dropped in the cycle before its own start slot when the slot the gap
+    # rule gives the new order, which is the waiting order's, is the first take at or after t+2.
+    dropped_at_slot = not waiting_started and allowed == by_arm
     entry = {"arm_offset": arm_offset, "shift": shift, "abort_and_arm": t, "terminate_load": terminate_load, "expected_take": expected,
              "seen_take": seen, "after_first_take": seen - first_take, "gap_bound": allowed > by_arm,
-             "waiting_order_started": waiting_started}
+             "waiting_order_started": waiting_started, "dropped_at_its_slot": dropped_at_slot,
+             "takes_after_t": pattern_position(tb, t)}
     results.append(entry)
     if seen != expected:
         text = (f"{tb.results['speed']} phase {tb.tx_phase}, frame ahead armed at offset {arm_offset}, "
@@ -97,7 +101,14 @@ async def bench(dut, speed_25g, phase, label):
     for arm_offset in ARM_OFFSETS if not speed_25g else (0,):
         for shift in SHIFTS:
             await case(tb, arm_offset, shift, results, failures)
-    tb.record(cases=results)
+    # Every position of the request pattern must have met an abort right before the waiting order's slot.
+    positions = sorted({entry["takes_after_t"] for entry in results if entry["dropped_at_its_slot"]})
+    tb.record(cases=results, positions_dropped_at_slot=positions)
+    if not speed_25g and len(positions) != 5:
+        text = (f"{label}: an abort right before the waiting order's slot met {len(positions)} positions of the "
+                f"request pattern ({positions}), expected all five")
+        failures.append(text)
+        tb.error(text)
     for text in failures:
         dut._log.error("%s", text)
     await tb.cycles(600)

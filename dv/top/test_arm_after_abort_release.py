@@ -5,6 +5,7 @@ import cocotb
 from env import regmap as rm
 from env.model import Template
 from env.tb import standard_setup, wait_done, wait_reply
+from scenarios.corner import pattern_position
 
 ONE_CELL = 0
 FOUR_CELLS = 1
@@ -14,6 +15,8 @@ TOP_UP_SESSION = 4
 ABORTED_SESSION = 1
 ARM_SESSION = 2
 GAPS = (0, 1, 2, 3, 4)
+GAPS_10G = (0, 1, 2)
+OFFSETS_10G = (0, 1, 2, 3, 4)
 ABORT_AFTER_ARM = (2, 5)
 HELD_CELLS = 511
 
@@ -36,10 +39,15 @@ def expected_code(gap, refusal):
     return refusal if gap == 0 else rm.ACCEPT
 
 
-async def abort_then_arm(tb, first_session, second_session, abort_after, gap, commit_second):
+async def abort_then_arm(tb, first_session, second_session, abort_after, gap, commit_second, offset=None):
     """Arm a one-cell order, abort it abort_after cycles later and arm again gap cycles after the abort.
 
-    Returns the second order."""
+    With offset, the first arm is placed at that offset of the request pattern, so the abort
+    and the second arm fall on every position of it as offset runs from 0 to 4.
+    Returns the first and the second order."""
+    if offset is not None:
+        while (tb.cycle + 1 + tb.tx_phase) % 5 != offset:
+            await tb.cycles(1)
     first = tb.arm(first_session, ONE_CELL)
     a = first.arm_cycle
     abort_at = a + abort_after
@@ -59,26 +67,55 @@ async def abort_then_arm(tb, first_session, second_session, abort_after, gap, co
         tb.error(f"aborted order ended {rm.outcome_name(outcome)}")
     if second.reply == rm.ACCEPT:
         await wait_done(tb, second)
-    return second
+    await tb.until(lambda: len(tb.take_cycles) and tb.take_cycles[-1] > abort_at + 8, 40, "takes after the abort")
+    return first, second
 
 
-async def quota_case(tb, results):
+def note_case(tb, results, positions, label, key, first, second, expected):
+    """Check and record one arm after an abort, with where the abort fell in the request pattern."""
+    position = pattern_position(tb, first.abort_cycle)
+    started = first.frame_start is not None
+    positions.setdefault(key, set()).add(position)
+    results[label] = {"reply": rm.REPLY_NAMES[second.reply], "abort_cycle": first.abort_cycle,
+                      "takes_after_abort": position, "aborted_order_started": started}
+    if second.reply != expected:
+        tb.error(f"{label}: reply {rm.REPLY_NAMES[second.reply]} ({second.reply}), "
+                 f"expected {rm.REPLY_NAMES[expected]} (abort in cycle {first.abort_cycle}, next takes "
+                 f"{position} cycles later, aborted order {'started' if started else 'dropped'})")
+        return False
+    return True
+
+
+def check_positions(tb, positions):
+    """At 10G every key must have met all five positions of the request pattern."""
+    if tb.speed_25g:
+        return
+    for key, seen in positions.items():
+        if len(seen) != 5:
+            tb.error(f"{key}: the abort met {len(seen)} positions of the request pattern ({sorted(seen)}), "
+                     f"expected all five")
+
+
+async def quota_case(tb, results, gaps=GAPS, offsets=(None,)):
     """Session at quota 1: the aborted order's cell is the only one it may hold."""
+    positions = {}
     for abort_after in ABORT_AFTER_ARM:
-        for gap in GAPS:
-            second = await abort_then_arm(tb, QUOTA_SESSION, QUOTA_SESSION, abort_after, gap, commit_second=True)
-            expected = expected_code(gap, rm.QUOTA)
-            label = f"quota 1, abort at a+{abort_after}, arm {gap} cycles after the abort"
-            results[label] = rm.REPLY_NAMES[second.reply]
-            if second.reply != expected:
-                tb.error(f"{label}: reply {rm.REPLY_NAMES[second.reply]} ({second.reply}), "
-                         f"expected {rm.REPLY_NAMES[expected]}")
-            elif gap:
-                tb.cover("arm on the quota an abort just released")
-            # The committed order holds the cell until the peer's ACK returns it.
-            await tb.until(lambda: tb.model.sessions[QUOTA_SESSION].cells == 0 and not tb.rx_columns,
-                           4000, "ACK of the session's order")
-            await tb.quiesce()
+        for gap in gaps:
+            for offset in offsets:
+                first, second = await abort_then_arm(tb, QUOTA_SESSION, QUOTA_SESSION, abort_after, gap,
+                                                     commit_second=True, offset=offset)
+                expected = expected_code(gap, rm.QUOTA)
+                label = f"quota 1, abort at a+{abort_after}, arm {gap} cycles after the abort"
+                if offset is not None:
+                    label += f", first arm at pattern offset {offset}"
+                key = f"quota 1, abort at a+{abort_after}, arm {gap} cycles after the abort"
+                if note_case(tb, results, positions, label, key, first, second, expected) and gap:
+                    tb.cover("arm on the quota an abort just released")
+                # The committed order holds the cell until the peer's ACK returns it.
+                await tb.until(lambda: tb.model.sessions[QUOTA_SESSION].cells == 0 and not tb.rx_columns,
+                               4000, "ACK of the session's order")
+                await tb.quiesce()
+    check_positions(tb, positions)
 
 
 async def fill_pool(tb, held):
@@ -102,7 +139,7 @@ async def fill_pool(tb, held):
     await tb.quiesce()
 
 
-async def pool_case(tb, results):
+async def pool_case(tb, results, gaps=GAPS, offsets=(None,)):
     """One free cell: the arm after the abort needs the cell that the abort returned."""
     await fill_pool(tb, HELD_CELLS)
     free = await tb.read(rm.POOL_FREE) & 0x3FF
@@ -110,34 +147,47 @@ async def pool_case(tb, results):
     if free != 512 - HELD_CELLS or tb.model.pool_free != free:
         tb.error(f"POOL_FREE {free}, model {tb.model.pool_free}, expected {512 - HELD_CELLS}")
         return
+    positions = {}
     for abort_after in ABORT_AFTER_ARM:
-        for gap in GAPS:
-            second = await abort_then_arm(tb, ABORTED_SESSION, ARM_SESSION, abort_after, gap, commit_second=False)
-            expected = expected_code(gap, rm.POOL)
-            label = f"one cell free, abort at p+{abort_after}, arm {gap} cycles after the abort"
-            results[label] = rm.REPLY_NAMES[second.reply]
-            if second.reply != expected:
-                tb.error(f"{label}: reply {rm.REPLY_NAMES[second.reply]} ({second.reply}), "
-                         f"expected {rm.REPLY_NAMES[expected]}")
-            elif gap:
-                tb.cover("arm on the pool cell an abort just released")
-            await tb.quiesce()
-            free = await tb.read(rm.POOL_FREE) & 0x3FF
-            if free != 512 - HELD_CELLS:
-                tb.error(f"{label}: POOL_FREE {free} afterwards, expected {512 - HELD_CELLS}")
+        for gap in gaps:
+            for offset in offsets:
+                first, second = await abort_then_arm(tb, ABORTED_SESSION, ARM_SESSION, abort_after, gap,
+                                                     commit_second=False, offset=offset)
+                expected = expected_code(gap, rm.POOL)
+                label = f"one cell free, abort at p+{abort_after}, arm {gap} cycles after the abort"
+                if offset is not None:
+                    label += f", first arm at pattern offset {offset}"
+                key = f"one cell free, abort at p+{abort_after}, arm {gap} cycles after the abort"
+                if note_case(tb, results, positions, label, key, first, second, expected) and gap:
+                    tb.cover("arm on the pool cell an abort just released")
+                await tb.quiesce()
+                free = await tb.read(rm.POOL_FREE) & 0x3FF
+                if free != 512 - HELD_CELLS:
+                    tb.error(f"{label}: POOL_FREE {free} afterwards, expected {512 - HELD_CELLS}")
+    check_positions(tb, positions)
 
 
-@cocotb.test()
-async def test_arm_after_abort_release(dut):
-    tb = await standard_setup(dut, "arm_after_abort_release", seed=83, templates=templates(),
+async def run(dut, name, speed_25g, gaps, offsets, seed):
+    tb = await standard_setup(dut, name, seed=seed, templates=templates(), speed_25g=speed_25g,
                               sessions=(QUOTA_SESSION, ABORTED_SESSION, ARM_SESSION, FILL_SESSION, TOP_UP_SESSION),
                               session_config=session_config)
     results = {}
-    await quota_case(tb, results)
+    await quota_case(tb, results, gaps, offsets)
     await tb.check_snapshot(QUOTA_SESSION)
-    await pool_case(tb, results)
+    await pool_case(tb, results, gaps, offsets)
     for index in (ABORTED_SESSION, ARM_SESSION):
         await tb.check_snapshot(index)
     tb.record(replies=results)
     tb.check_streams()
     tb.finish()
+
+
+@cocotb.test()
+async def test_arm_after_abort_release(dut):
+    await run(dut, "arm_after_abort_release", True, GAPS, (None,), 83)
+
+
+@cocotb.test()
+async def test_arm_after_abort_release_10g(dut):
+    """The same at 10G, with the first arm at each offset of the request pattern."""
+    await run(dut, "arm_after_abort_release_10g", False, GAPS_10G, OFFSETS_10G, 84)

@@ -5,9 +5,10 @@ import cocotb
 from env import regmap as rm
 from env.model import Template
 from env.tb import wait_done, wait_reply, wait_start
-from scenarios.corner import bench_setup, check_quiet_state, each_speed, load_of
+from scenarios.corner import bench_setup, check_quiet_state, each_speed, load_of, pattern_position
 
 GAPS = (0, 1, 2, 3, 4)
+DELAYS_10G = (0, 1, 2, 3, 4)
 
 
 def templates():
@@ -25,8 +26,12 @@ async def ahead_frame(tb):
     return load_of(tb, ahead, tb.model.templates[1].terminate_block(ahead.lane, header))
 
 
-async def case(tb, where, shift, gap, refused):
-    """Abort the undecided order of session 0, then arm gap cycles after the abort."""
+
+async def case(tb, where, shift, gap, refused, positions, delay=0):
+    """Abort the undecided order of session 0, then arm gap cycles after the abort.
+
+    On the wire the abort comes delay cycles after the cycle following the start take, so
+    that at 10G it meets every position of the request pattern."""
     if where == "waiting":
         end_load = await ahead_frame(tb)
     first = tb.arm(0, 0)
@@ -36,7 +41,7 @@ async def case(tb, where, shift, gap, refused):
         return
     if where == "wire":
         await wait_start(tb, first)
-        abort_at = tb.cycle + 2
+        abort_at = tb.cycle + 2 + delay
     else:
         # Around the end of the frame ahead, where the waiting order's start block falls due
         abort_at = max(tb.cycle + 1, end_load + shift)
@@ -49,9 +54,12 @@ async def case(tb, where, shift, gap, refused):
     if await wait_done(tb, first) != rm.ABORTED:
         tb.error(f"{where}: first order {rm.outcome_name(first.outcome)}, expected ABORTED")
     started = first.frame_start is not None
+    await tb.until(lambda: tb.take_cycles[-1] > abort_at + 8, 40, "takes after the abort")
+    positions.setdefault((where, gap), set()).add(pattern_position(tb, abort_at))
     if code != rm.ACCEPT:
         refused.append({"where": where, "abort_vs_frame_end": shift if where == "waiting" else None,
-                        "gap": gap, "aborted_order_started": started})
+                        "delay": delay, "gap": gap, "aborted_order_started": started,
+                        "takes_after_abort": pattern_position(tb, abort_at)})
     elif await wait_done(tb, second) != rm.COMMITTED:
         tb.error(f"{where}, arm {gap} cycles after the abort: {rm.outcome_name(second.outcome)}")
     await tb.quiesce()
@@ -61,11 +69,19 @@ async def bench(dut, speed_25g, phase, label):
     tb = await bench_setup(dut, f"corner_arm_after_abort_{label}", speed_25g=speed_25g, tx_phase=phase,
                               sessions=(0, 1), templates=templates(), seed=60 + phase + 10 * speed_25g)
     refused = []
+    positions = {}
     for gap in GAPS:
-        await case(tb, "wire", None, gap, refused)
+        for delay in (0,) if speed_25g else DELAYS_10G:
+            await case(tb, "wire", None, gap, refused, positions, delay)
         for shift in range(-6, 3):
-            await case(tb, "waiting", shift, gap, refused)
-    tb.record(refused_after_abort=refused)
+            await case(tb, "waiting", shift, gap, refused, positions)
+    tb.record(refused_after_abort=refused,
+              abort_positions={f"{where}, gap {gap}": sorted(seen) for (where, gap), seen in positions.items()})
+    if not speed_25g:
+        for (where, gap), seen in positions.items():
+            if len(seen) != 5:
+                tb.error(f"{label}: abort {where}, arm {gap} cycles later, met {len(seen)} positions of the "
+                         f"request pattern ({sorted(seen)}), expected all five")
     for entry in refused:
         tb.log.info("arm refused BUSY after an abort: %s", entry)
     await tb.cycles(1500)

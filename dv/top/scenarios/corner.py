@@ -1,5 +1,7 @@
 """Benches at both speeds and block timing for the corner tests."""
 
+import bisect
+
 from env import regmap as rm
 from env.tb import nth_take, standard_setup
 
@@ -40,6 +42,16 @@ async def each_speed(dut, body, phases=TEN_G_PHASES):
 def load_of(tb, order, block):
     """Load cycle of a block of the order's frame, from its start take and the request pattern."""
     return nth_take(tb, order.start_take, block) - 1
+
+
+def pattern_position(tb, cycle):
+    """Cycles from cycle to the next two takes seen at the gearbox.
+
+    At 10G the pair tells the five positions of the request pattern apart: (1, 3), (2, 5),
+    (1, 4), (3, 5) and (2, 4). Only takes already seen count, so call it once the line has
+    run on some cycles past cycle."""
+    later = bisect.bisect_right(tb.take_cycles, cycle)
+    return tuple(take - cycle for take in tb.take_cycles[later:later + 2])
 
 
 def strobe(tb, cycle):
