@@ -829,18 +829,20 @@ Tests
        a command written while busy
      -
    * - ``test_template_line_write``
-     - A line is written into a valid, committed 64-byte template (line 0
-       over the bytes before the late field, then line 1 beside the
-       compensation field) with no commit after it, and an order of the
-       template is armed, given its late word and committed. The order must
-       either go out with the message of the last commit, the template
-       staying valid, or be refused ``TEMPLATE`` with the ``TMPL_VALID`` bit
-       clear. The test reads which of the two Template commands states and
-       then requires that one, and accepts either while it states neither.
-       A commit then gives the sum of the written message, and the next
-       order carries it. Every frame at the peer must have valid checksums,
-       the peer's stream must be exactly the committed messages, and tshark
-       must find nothing.
+     - A line is written into a valid, committed 64-byte template with no
+       commit after it: line 0 over the bytes before the late field, line 1
+       beside the compensation field, line 1 again with its own bytes, and
+       line 2, past the end of the message. After each write the
+       ``TMPL_VALID`` bit of the template must be clear and that of another
+       template set, and the sum in ``TMPL_STATUS`` unchanged. An arm right
+       after the write and one 300 cycles later, each with a late word and a
+       commit, must be refused ``TEMPLATE`` and change nothing: ``arm_refuse``,
+       ``stray_command`` and ``late_duplicate`` count 2 each, ``POOL_FREE``
+       and ``snd_nxt`` stay. An order of the other template goes out. A
+       commit then gives the sum of the stored message and sets the bit, and
+       the next order carries the new message with IPv4 and TCP checksums
+       that the peer finds good. The peer's stream must be exactly the
+       committed messages, and tshark must find nothing.
      - order after a line write and a commit
      -
 
