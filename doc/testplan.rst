@@ -760,6 +760,23 @@ Tests
        stuck host path would fail every later case.
      - host frames of one, two and three words at 10G, every pattern offset
      -
+   * - ``test_host_lengths_10g``
+     - At 10G with ``HOST_BOUND`` 256, host frames of every length from 1 to
+       20 bytes, then 24, 59, 60, 61, 64, 200 and 1,518 bytes and again 2, 1
+       and 16, are queued at once. First on an idle line, with the first
+       word at each of the five offsets of the request pattern, and every
+       frame of 1 to 20 bytes must have been completed at all five
+       positions of the pattern. Then while orders of 128 bytes on four
+       sessions are armed in every cycle, so that host frames go out between
+       order frames. Each frame must go out once, in order, padded with zeros
+       to 60 bytes with a good FCS, and start within ``HOST_BOUND`` plus one
+       frame plus 16 cycles of the later of the cycle its last word was taken
+       and the end of the host frame before it (one longest frame on the
+       idle line, one order frame between orders). ``host_tx_frame`` must
+       count every frame, ``host_tx_drop`` none, and ``HOST_LEVEL`` 27:16
+       read 0 afterwards.
+     - host frames of 1 to 20 bytes back to back and between orders at 10G
+     -
    * - ``test_rules_regs``
      - ``IRQ_STATUS`` keeps its bits on a write of zeros and clears them on a
        write of ones, and ``toe_host_irq`` follows ``IRQ_MASK``. An order goes

@@ -115,6 +115,7 @@ class Testbench:
         self.host_current = bytearray()
         self.host_tx_queue = collections.deque()
         self.host_tx_words = None
+        self.host_tx_complete = []  # cycle in which each host frame's last word was taken
         self.stream_hold = {}
 
         # registers
@@ -300,6 +301,7 @@ class Testbench:
                 self.host_tx_words.popleft()
                 if not self.host_tx_words:
                     self.host_tx_words = None
+                    self.host_tx_complete.append(cycle)
         self.peer.tick(cycle)
 
     def _drive_next(self, cycle):
