@@ -107,8 +107,13 @@ async def back_to_back(tb, results):
     limit = HOST_BOUND + max_frame_cycles(tb) + SLACK
     positions = {}
     for offset in OFFSETS:
-        await tb.until(lambda: tb.host_tx_words is None and not tb.host_tx_queue and tb.tx_mac.current is None,
-                       4000, "idle host source and line")
+        try:
+            await tb.until(lambda: tb.host_tx_words is None and not tb.host_tx_queue and tb.tx_mac.current is None,
+                           4000, "idle host source and line")
+        except AssertionError as failure:
+            # The host path is stuck, so every later case would fail the same way.
+            tb.error(f"back to back, before offset {offset}: {failure}")
+            return limit
         await tb.cycles(24)
         while (tb.cycle + 1 + tb.tx_phase) % 5 != offset:
             await tb.cycles(1)
@@ -171,7 +176,8 @@ async def test_host_lengths_10g(dut):
     await settings(tb, host_bound=HOST_BOUND)
     results = {}
     limits = {"idle line": await back_to_back(tb, results)}
-    limits["between orders"] = await between_orders(tb, results)
+    if not tb.errors:
+        limits["between orders"] = await between_orders(tb, results)
     await tb.cycles(600)
     tb.record(limits=limits, cases=results)
     tb.check_streams()

@@ -33,9 +33,17 @@ async def write_line(tb, line, data):
     await tb.command_wait(rm.TMPL_STATUS)
 
 
-async def order(tb, label, template, value=None):
-    """Arm, late word and commit; returns the order once it is settled and the line is quiet."""
+async def order(tb, label, template, value=None, stale=None):
+    """Arm, late word and commit; returns the order once it is settled and the line is quiet.
+
+    With stale, the model's template is invalid and the arm must be refused. The order still
+    carries the template of the last commit, so that an arm the engine accepts all the same is
+    reported by the reply check and its frame by the peer, not lost in the model."""
+    if stale is not None:
+        tb.model.templates[template] = stale
     armed = tb.arm(SESSION, template)
+    if stale is not None:
+        tb.model.templates[template] = None
     t = armed.arm_cycle
     if value is not None:
         tb.late(armed, 0, value, at=t + 2)
@@ -95,7 +103,8 @@ async def case(tb, number, label, line, offset, new_bytes, results):
     replies = []
     for wait in (0, LATER_ARM):
         await tb.cycles(wait)
-        refused = await order(tb, f"{label}, arm {wait} cycles after the write", INDEX, 0x0102030400 + number)
+        refused = await order(tb, f"{label}, arm {wait} cycles after the write", INDEX, 0x0102030400 + number,
+                              stale=old)
         replies.append(rm.REPLY_NAMES[refused.reply])
         if refused.reply != rm.TEMPLATE:
             tb.error(f"{label}: arm {wait} cycles after the write replied {rm.REPLY_NAMES[refused.reply]}, "
