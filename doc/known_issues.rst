@@ -14,25 +14,7 @@ for test-plan cover points that were not hit, named as ``name`` or
 Failing tests and surviving faults
 ----------------------------------
 
-No planted fault survived the last mutation run. These tests fail.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``test_host_short_10g``
-     - At 10G a host frame of one or two transfers (up to 16 bytes) is taken
-       whole by the block builder before a load cycle comes for its start
-       block. The start block then waits in the pre-block FIFO for good, and
-       every later host frame waits behind it until the next reset.
-   * - ``test_abort_rearm``
-     - An order armed in the cycle a waiting order is aborted, when that order
-       was due to start, misses that cycle's load and waits a cycle as a
-       pending order. At 10G the next load comes two or three cycles later,
-       so the start block is taken five cycles after the first take cycle at
-       or after the arm, past the limit of 3.
+No planted fault survived the last mutation run, and no test is known to fail.
 
 Targets and checks not met or not run
 -------------------------------------
