@@ -266,8 +266,14 @@ Tests
      - An arm 0 to 4 cycles after an abort, with the aborted order on the
        wire or still waiting behind a 512-byte frame, the abort swept around
        the cycle its start block falls due. Every arm must be accepted, the
-       one in the abort cycle included.
-     - 25G and 10G in two phases
+       one in the abort cycle included. The abort follows the start take or
+       the frame ahead, so the bench phase alone does not move it in the
+       request pattern. At 10G the abort on the wire is therefore delayed by
+       0 to 4 cycles, and for each case and gap the abort must have met all
+       five positions of the pattern, told apart by the distances to the
+       next two takes seen at the gearbox.
+     - 25G and 10G in two phases, every position of the pattern for the
+       abort
      -
    * - ``test_abort_rearm``
      - A committed 96-byte order is on the wire and a 64-byte order of the
@@ -281,21 +287,31 @@ Tests
        before it, which is the aborted frame when its start block was
        already loaded. At 10G, where the gap rule does not bind, that is no
        later than three cycles after the first take cycle at or after t.
+       In each 10G bench, the cases in which the waiting order is dropped
+       right before its own slot (that slot is the first take at or after
+       t+2) must have put t on all five positions of the request pattern,
+       told apart by the distances to the next two takes seen at the
+       gearbox.
      - order armed in the abort cycle of a waiting order, dropped or
-       started
+       started, every position of the pattern at 10G
      -
-   * - ``test_arm_after_abort_release``
-     - At 25G a one-cell order is armed, aborted 2 or 5 cycles later (its
-       frame has started and ends in an error block), and a one-cell order
-       is armed 0 to 4 cycles after the abort. On session 7 at
+   * - ``test_arm_after_abort_release``, ``test_arm_after_abort_release_10g``
+     - A one-cell order is armed, aborted 2 or 5 cycles later (its frame
+       has started and ends in an error block, or at 10G is sometimes
+       dropped before its start block), and a one-cell order is armed 0 to
+       4 cycles after the abort (0 to 2 at 10G). On session 7 at
        ``STG_QUOTA`` 1 the arm must be refused ``QUOTA`` in the abort cycle
        and accepted from the cycle after it. With 511 cells held by
        committed, unacknowledged messages of sessions 3 and 4 (``POOL_FREE``
        1), the order of session 1 is aborted and the arm on session 2 must
        be refused ``POOL`` in the abort cycle and accepted from the cycle
        after it. ``POOL_FREE`` and ``SNAP_CELLS`` must match the model
-       afterwards.
-     - arm on the quota or the pool cell that an abort just released
+       afterwards. At 10G the first arm is placed at each of the five
+       offsets of the request pattern, and for each abort delay and gap the
+       abort must have met all five positions, told apart by the distances
+       to the next two takes seen at the gearbox.
+     - arm on the quota or the pool cell that an abort just released, both
+       speeds, every position of the pattern at 10G
      -
    * - ``test_corner_early_late_word``
      - A late word in the arm cycle or the next one, after a committed order
@@ -744,6 +760,23 @@ Tests
        stuck host path would fail every later case.
      - host frames of one, two and three words at 10G, every pattern offset
      -
+   * - ``test_host_lengths_10g``
+     - At 10G with ``HOST_BOUND`` 256, host frames of every length from 1 to
+       20 bytes, then 24, 59, 60, 61, 64, 200 and 1,518 bytes and again 2, 1
+       and 16, are queued at once. First on an idle line, with the first
+       word at each of the five offsets of the request pattern, and every
+       frame of 1 to 20 bytes must have been completed at all five
+       positions of the pattern. Then while orders of 128 bytes on four
+       sessions are armed in every cycle, so that host frames go out between
+       order frames. Each frame must go out once, in order, padded with zeros
+       to 60 bytes with a good FCS, and start within ``HOST_BOUND`` plus one
+       frame plus 16 cycles of the later of the cycle its last word was taken
+       and the end of the host frame before it (one longest frame on the
+       idle line, one order frame between orders). ``host_tx_frame`` must
+       count every frame, ``host_tx_drop`` none, and ``HOST_LEVEL`` 27:16
+       read 0 afterwards.
+     - host frames of 1 to 20 bytes back to back and between orders at 10G
+     -
    * - ``test_rules_regs``
      - ``IRQ_STATUS`` keeps its bits on a write of zeros and clears them on a
        write of ones, and ``toe_host_irq`` follows ``IRQ_MASK``. An order goes
@@ -813,18 +846,20 @@ Tests
        a command written while busy
      -
    * - ``test_template_line_write``
-     - A line is written into a valid, committed 64-byte template (line 0
-       over the bytes before the late field, then line 1 beside the
-       compensation field) with no commit after it, and an order of the
-       template is armed, given its late word and committed. The order must
-       either go out with the message of the last commit, the template
-       staying valid, or be refused ``TEMPLATE`` with the ``TMPL_VALID`` bit
-       clear. The test reads which of the two Template commands states and
-       then requires that one, and accepts either while it states neither.
-       A commit then gives the sum of the written message, and the next
-       order carries it. Every frame at the peer must have valid checksums,
-       the peer's stream must be exactly the committed messages, and tshark
-       must find nothing.
+     - A line is written into a valid, committed 64-byte template with no
+       commit after it: line 0 over the bytes before the late field, line 1
+       beside the compensation field, line 1 again with its own bytes, and
+       line 2, past the end of the message. After each write the
+       ``TMPL_VALID`` bit of the template must be clear and that of another
+       template set, and the sum in ``TMPL_STATUS`` unchanged. An arm right
+       after the write and one 300 cycles later, each with a late word and a
+       commit, must be refused ``TEMPLATE`` and change nothing: ``arm_refuse``,
+       ``stray_command`` and ``late_duplicate`` count 2 each, ``POOL_FREE``
+       and ``snd_nxt`` stay. An order of the other template goes out. A
+       commit then gives the sum of the stored message and sets the bit, and
+       the next order carries the new message with IPv4 and TCP checksums
+       that the peer finds good. The peer's stream must be exactly the
+       committed messages, and tshark must find nothing.
      - order after a line write and a commit
      -
 
