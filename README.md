@@ -191,9 +191,13 @@ run again on the changed design. Layout and the gate-level test were not.
 
 ## Status
 
-The engine is at release 1.0, with three later fixes (the start lane of host
-frames, the retransmission of a cut committed order and a frame-length guard
-in the transmit MAC), each with a test that failed before it. No known issue
+The engine is at release 1.0, with later fixes, each with a test that failed
+before it: the start lane of host frames, the retransmission of a cut
+committed order, a frame-length guard in the transmit MAC, short host frames
+at 10G, a line written into a valid template (the template is now invalid
+until its next commit), arms right after an abort (the released cells count
+as free from the cycle after the abort) and an order armed in the cycle a
+waiting order is dropped. No known issue
 of the engine is a data corruption or a hang.
 [doc/known_issues.rst](doc/known_issues.rst) lists the checks that stay
 bounded or outside CI and the known weaknesses.
