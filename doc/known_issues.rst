@@ -14,7 +14,20 @@ for test-plan cover points that were not hit, named as ``name`` or
 Failing tests and surviving faults
 ----------------------------------
 
-No planted fault survived the last mutation run, and no test fails.
+No planted fault survived the last mutation run. These tests fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``test_random_templates_10g``
+     - Two host frames (1,517 and 1,275 bytes) started 1,557 and 2,218
+       cycles after they were ready, with ``HOST_BOUND`` 1024 and a limit of
+       1,523 (the bound, one longest frame and 16 cycles). Both waited behind
+       back-to-back orders in which waiting orders were aborted or ended and
+       new ones were armed between frames.
 
 Targets and checks not met or not run
 -------------------------------------

@@ -862,6 +862,42 @@ Tests
        committed messages, and tshark must find nothing.
      - order after a line write and a commit
      -
+   * - ``test_random_templates_25g``, ``test_random_templates_10g``
+     - Random orders as in ``test_random_5000`` (1,500 accepted arms at 25G
+       and 600 at 10G over 12 sessions and 8 templates, 30 % aborted, 8 %
+       of late words at random cycles, 5 % of orders without a commit),
+       while template commands are written: lines, descriptors, commits,
+       commits of a bad descriptor and invalidates, many of them held back
+       until an order of the template is armed or on the wire. A thirteenth
+       session holds 352 pool cells until the end, the peer holds its ACKs,
+       and the quotas run from 2 to 200 cells, so the pool and the quotas
+       fill up. Once the pool has stayed within 6 cells of full for 40
+       arms, the strategy pauses, every other session is acknowledged, and
+       the run goes on when ``POOL_FREE`` matches the model and each
+       session's ``SNAP_CELLS`` and ``snd_nxt`` match it too. A share of the
+       arms goes to pairs the model refuses (``TEMPLATE``, ``MSS``,
+       ``WINDOW``, ``POOL``, ``QUOTA``). Each reply is judged against the
+       template state of its own cycle: valid with the template of the last
+       commit, invalid after a line write, an invalidate or a refused
+       commit, and either of the two while a command is on its way. No arm
+       of a template is placed while its commit is on its way. Every
+       accepted order must go out with the message and descriptor of the
+       commit before its arm and with good FCS, IPv4 and TCP checksums.
+       After each command ``TMPL_VALID`` must match the model, a commit's
+       sum must be that of the stored lines, a refused commit must leave
+       the sum, and a command with no order of its template in flight must
+       end within 2,000 cycles. Host frames of 1 to 1518 bytes are sent
+       meanwhile with ``HOST_BOUND`` at 1024. Each must go out once, in
+       order, padded to 60 bytes, and start within ``HOST_BOUND`` plus one
+       longest frame of being complete and of the host frame before it
+       ending. ``host_tx_frame`` must count them and ``HOST_LEVEL`` must be
+       empty at the end. Then the closing checks of the random runs, with
+       ``POOL_FREE`` back to 512 and tshark clean.
+     - template commands while an order of the template is armed or on the
+       wire, arms refused ``TEMPLATE``, ``POOL`` and ``QUOTA`` near a full
+       pool, host frames of 1 and 1518 bytes between orders, every outcome
+       but ``LINK_FAULT`` and ``SESSION``
+     -
 
 Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
 top-level test yet. The outcome ``SESSION`` (drain and freeze), window probes
