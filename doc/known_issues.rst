@@ -114,8 +114,9 @@ Features not built and weaknesses
      - The specification gives the cycle from which cells released by an
        abort count as free, but not for the cells of an order aborted by a
        late miss (``LATE_MISS``) or a missing commit (``NO_COMMIT``). The
-       engine releases them in the same way, and no test checks an arm in
-       the cycle after such an abort.
+       engine releases them in the same way: test_arm_after_miss_release
+       holds arms from the cycle before the error block's load to two
+       cycles after it to the abort rule, at both speeds, and passes.
    * - Order tag of the pool copy after a replaced order
      - The pool copy unit tells the blocks of two orders apart by a one-bit
        tag. When a dropped order is replaced by the next one in the same

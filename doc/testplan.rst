@@ -898,6 +898,19 @@ Tests
        pool, host frames of 1 and 1518 bytes between orders, every outcome
        but ``LINK_FAULT`` and ``SESSION``
      -
+   * - ``test_arm_after_miss_release``, ``test_arm_after_miss_release_10g``
+     - As ``test_arm_after_abort_release``, but the one-cell order ends by a
+       late miss (commit, no late word) or a missing commit (late word, no
+       commit), and the second arm comes from one cycle before the load of
+       the error block to two cycles after it. The specification gives the
+       release cycle only for an abort, so the test holds these outcomes to
+       the abort rule: ``BUSY`` before the load cycle, ``QUOTA`` or ``POOL``
+       in it, ``ACCEPT`` from the cycle after it. The error block must be
+       loaded where the outcome puts it. At 10G the first arm is placed at
+       each offset of the request pattern, and the load falls on both
+       request cycles of the pattern.
+     - arm on the cells that a late miss or a missing commit just released
+     -
 
 Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
 top-level test yet. The outcome ``SESSION`` (drain and freeze), window probes
