@@ -911,6 +911,19 @@ Tests
        request cycles of the pattern.
      - arm on the cells that a late miss or a missing commit just released
      -
+   * - ``test_host_bound_orders``, ``test_host_bound_orders_10g``
+     - With ``HOST_BOUND`` 512, 128-byte orders on four sessions run back to
+       back: each is committed in the cycle after its start block is taken
+       and the next is armed right after, so one undecided order always
+       waits behind the order on the wire. A 100-byte host frame is sent
+       nine times. Twice the orders are left alone. Seven times, half way to
+       the bound, the waiting order is aborted four cycles before the
+       terminate block ahead is loaded and the next order is armed 0 to 6
+       cycles after that load, so that the host frame can be picked and then
+       yield. Each host frame must start within the bound, one order frame
+       and 16 cycles of the cycle it was complete.
+     - host frame past its bound between orders, with and without a yield
+     -
 
 Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
 top-level test yet. The outcome ``SESSION`` (drain and freeze), window probes
