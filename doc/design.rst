@@ -461,6 +461,14 @@ sessions. A granted non-order frame yields to an accepted order until its start
 block is loaded, unless it was granted past its bound. So a due ACK waits at
 most its bound plus one frame.
 
+A frame that yields keeps its wait age, because each age runs until its frame
+is sent and not only until its grant. Once past its bound, the yielded frame
+is therefore granted bounded and goes ahead of the next order. The host FIFO
+shows a frame as pending only while none of it has been read, so its flag
+falls once the frame builder reads a granted frame and rises again when a
+yield rewinds it. We hold the host age while our own host frame is in flight
+and clear it when the frame has been sent.
+
 Every held or dropped out-of-order segment is owed a pure ACK of its own, so
 that the peer sees one duplicate per segment and can fast-retransmit after
 three. The timer keeps a 4-bit count of owed duplicates per session next to

@@ -19,6 +19,8 @@ module gft_tx_arb_checker
     input logic                              frame_arb_ready,
     input logic                              grant,
     input logic                              host_in_flight,
+    input logic           [            15:0] host_age,
+    input logic                              host_end_good,
     input logic           [GFT_SESSIONS-1:0] ack_in_flight,
     input logic           [GFT_SESSIONS-1:0] retrans_in_flight,
     input logic                              end_order_cut,
@@ -84,6 +86,13 @@ module gft_tx_arb_checker
       grant && (arb_frame_cmd.kind == GFT_FRAME_HOST) |-> !host_in_flight)
   else $error("gft_tx_arb: second host frame in flight");
 
+  // A host frame that yields is rewound in the FIFO and asked for again,
+  // and its wait goes on from where it was.
+  a_host_age_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_in_flight && !host_end_good |=> host_age != '0)
+  else $error("gft_tx_arb: wait age of a granted host frame restarted before it was sent");
+
   // Lookups
   logic lookup_open;
 
@@ -130,6 +139,8 @@ bind gft_tx_arb gft_tx_arb_checker u_tx_arb_checker (
     .frame_arb_ready    (frame_arb_ready),
     .grant              (grant),
     .host_in_flight     (host_in_flight),
+    .host_age           (host_age),
+    .host_end_good      (host_end_good),
     .ack_in_flight      (ack_in_flight),
     .retrans_in_flight  (retrans_in_flight),
     .end_order_cut      (end_order_cut),

@@ -137,7 +137,10 @@ module gft_tx_arb
           retrans_age[s] <= retrans_age[s] + 1'b1;
         end
       end
-      if (!slow_arb_host_pending || host_end_good) begin
+      // The FIFO drops its pending flag once the frame builder reads a
+      // granted frame, and a yield rewinds and raises it again, so a granted
+      // host frame keeps its age until it is sent.
+      if (host_end_good || !(slow_arb_host_pending || host_in_flight)) begin
         host_age <= '0;
       end else if (host_age != '1) begin
         host_age <= host_age + 1'b1;

@@ -40,6 +40,10 @@ class ArbBench:
         self.dup_acks = [0] * SESSIONS
         self.ack_flight = [0] * SESSIONS
         self.host_frames = 0
+        # As the host FIFO: not pending while the builder reads a granted frame
+        self.host_reading = False
+        self.host_yields = 0
+        self.host_starts = []
         self.messages = {}
         self.cut_messages = {}
         self.cut_lookups = []
@@ -92,7 +96,7 @@ class ArbBench:
         dut.retrans_set.value = sum(1 << s for s in self.retrans_set)
         dut.probe_set.value = sum(1 << s for s in self.probe_set)
         self.retrans_set, self.probe_set = set(), set()
-        dut.host_pending.value = int(self.host_pending)
+        dut.host_pending.value = int(self.host_pending and not self.host_reading)
         dut.frame_ready.value = int(self.ready())
         dut.order_valid.value = int(self.order is not None)
         dut.order_waiting.value = int(bool(self.orders_queued))
@@ -123,6 +127,8 @@ class ArbBench:
                 else:
                     self.dup_acks[session] = 0
                     self.ack_due[session] = False
+            if kind == KIND_HOST:
+                self.host_reading = False
             if kind == KIND_HOST and not flushed:
                 self.host_frames -= 1
                 self.host_pending = self.host_frames > 0
@@ -162,10 +168,16 @@ class ArbBench:
                     w = self.waiting
                     self.ends.append((self.cycle + 1, w["kind"], w["session"], True))
                     self.waiting = None
+                    if w["kind"] == KIND_HOST:
+                        # The FIFO rewinds the frame and shows it pending again.
+                        self.host_reading = False
+                        self.host_yields += 1
             else:
                 self.grants.append(taken)
                 if taken["kind"] == KIND_ACK:
                     self.ack_flight[taken["session"]] += 1
+                if taken["kind"] == KIND_HOST:
+                    self.host_reading = True
                 assert self.waiting is None, "command presented without frame_arb_ready"
                 self.waiting = dict(taken, start_at=self.cycle + self.start_delay)
         if self.cycle >= self.wire_until:
@@ -192,6 +204,8 @@ class ArbBench:
 
     def wire_end(self, frame):
         """End report of a frame put on the wire; the next retransmission may be cut."""
+        if frame["kind"] == KIND_HOST:
+            self.host_starts.append((self.cycle, frame["bounded"]))
         errored = frame["kind"] == KIND_RETRANS and self.cut_next_retrans
         if errored:
             self.cut_next_retrans = False
@@ -518,3 +532,46 @@ async def order_cut_by_fault_retransmits(dut):
     await bench.run(80)
     assert [g["seq"] for g in bench.grants][3:] == [0x900, 0x700], bench.grants
     assert bench.cut_lookups[-2:] == [1, 0], bench.cut_lookups
+
+
+@watchdog(20000)
+async def host_bound_after_yield(dut):
+    """A granted host frame that yields to an order keeps its wait and goes ahead once past its bound."""
+    bench = ArbBench(dut, seed=11)
+    host_bound = 200
+    await bench.reset(host_bound=host_bound)
+    rng = bench.rng
+    bench.order_length = 70
+    arm_at = None
+
+    async def step(cycles):
+        # The next order is armed a few cycles after the last one started, often after
+        # the host frame has been granted in the gap, so that the host frame yields.
+        nonlocal arm_at
+        for _ in range(cycles):
+            if bench.order is None and not bench.orders_queued:
+                if arm_at is None:
+                    arm_at = bench.cycle + rng.randrange(2, 12)
+                if bench.cycle >= arm_at:
+                    bench.order = (1, rng.getrandbits(8), rng.getrandbits(32))
+                    arm_at = None
+            await bench.run(1)
+
+    await step(200)
+    waits = []
+    for _ in range(6):
+        bench.host_frames = 1
+        bench.host_pending = True
+        since = bench.cycle
+        starts = len(bench.host_starts)
+        while len(bench.host_starts) == starts and bench.cycle - since < 1500:
+            await step(1)
+        assert len(bench.host_starts) > starts, f"host frame not sent in 1500 cycles ({bench.host_yields} yields)"
+        waits.append(bench.host_starts[-1][0] - since)
+        await step(rng.randrange(100, 200))
+    limit = host_bound + bench.order_length + bench.start_delay + 10
+    dut._log.info("%d orders, %d host yields, host waits %s (limit %d)", bench.orders_taken, bench.host_yields,
+                  waits, limit)
+    assert bench.host_yields >= 6, "too few host frames yielded"
+    assert all(bounded for _, bounded in bench.host_starts), bench.host_starts
+    assert max(waits) <= limit, f"host frame waited {max(waits)} cycles, limit {limit}"
