@@ -14,28 +14,7 @@ for test-plan cover points that were not hit, named as ``name`` or
 Failing tests and surviving faults
 ----------------------------------
 
-No planted fault survived the last mutation run. These tests fail.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``test_host_bound_orders_10g``
-     - At 10G a host frame behind back-to-back orders, with ``HOST_BOUND``
-       512, started 834 cycles after it was complete when a waiting order
-       was dropped and the next one armed two or three cycles after the
-       terminate block ahead was loaded, against 574 cycles with no such
-       re-arm and a limit of 593 (the bound, one order frame and 16
-       cycles). It started 524 cycles after that arm, so its wait reads as
-       counted again from the yield to the new order.
-   * - ``test_random_templates_10g``
-     - Two host frames (1,517 and 1,275 bytes) started 1,557 and 2,218
-       cycles after they were ready, with ``HOST_BOUND`` 1024 and a limit of
-       1,523 (the bound, one longest frame and 16 cycles). Both waited behind
-       back-to-back orders in which waiting orders were aborted or ended and
-       new ones were armed between frames, as in the row above.
+No planted fault survived the last mutation run, and no test is known to fail.
 
 Targets and checks not met or not run
 -------------------------------------
