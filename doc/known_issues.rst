@@ -97,6 +97,13 @@ Features not built and weaknesses
        length sets it. The engine sets it for a frame for the host dropped
        at the FIFO and not for ``host_tx_drop``. test_rules_host checks the
        first and records the second.
+   * - Wait of a host frame behind another
+     - The host frame's wait age starts when the frame before it ends on
+       the line, not when the frame is complete in the FIFO. Measured from
+       completion, a frame queued behind another can start up to the length
+       of the frame before it later than ``HOST_BOUND`` plus one frame. The
+       specification does not say when a host frame's wait starts. This
+       comes from reading the code, and no test measures it.
    * - Release cycle of a late miss or missing commit
      - The specification gives the cycle from which cells released by an
        abort count as free, but not for the cells of an order aborted by a
