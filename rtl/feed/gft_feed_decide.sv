@@ -1,8 +1,9 @@
 // Decision unit: owns the state of every feed and routes each packet while its
 // header is still arriving. Route requests, verdicts, stored pulses, gap
 // timers, deliveries and host commands wait here as pending events, and one
-// a cycle enters the decision pipeline, route requests first. The store's cell
-// answer comes two cycles after a STORE decision and completes the route.
+// a cycle enters the decision pipeline, route requests first. Each line queues
+// its route records with their verdicts and its store records with their
+// stored pulses, so a line's next packet never waits for the one ahead.
 module gft_feed_decide
   import gft_feed_pkg::*;
   import gft_feed_decide_pkg::*;
@@ -44,64 +45,63 @@ module gft_feed_decide
   localparam int unsigned CHAIN_PUSH_W = $clog2(DECIDE_CHAIN_PUSH + 1);
 
   // Pending line events and their records
-  logic                [      GFT_FEED_LINES-1:0]                     route_pending_q;
-  gft_feed_route_req_t [      GFT_FEED_LINES-1:0]                     route_req_q;
-  logic                [      GFT_FEED_LINES-1:0]                     verdict_pending_q;
-  logic                [      GFT_FEED_LINES-1:0]                     verdict_good_q;
-  logic                [      GFT_FEED_LINES-1:0]                     verdict_busy_q;
-  logic                [      GFT_FEED_LINES-1:0]                     stored_pending_q;
-  gft_feed_stored_t    [      GFT_FEED_LINES-1:0]                     stored_q;
-  logic                [      GFT_FEED_LINES-1:0]                     stored_busy_q;
-  decide_route_rec_t   [      GFT_FEED_LINES-1:0]                     route_rec_q;
-  decide_route_rec_t   [      GFT_FEED_LINES-1:0]                     route_next_q;
-  logic                [      GFT_FEED_LINES-1:0]                     record_shift;
-  decide_store_rec_t   [      GFT_FEED_LINES-1:0]                     store_rec_q;
+  logic                [      GFT_FEED_LINES-1:0]                           route_pending_q;
+  gft_feed_route_req_t [      GFT_FEED_LINES-1:0]                           route_req_q;
+  logic                [      GFT_FEED_LINES-1:0]                           verdict_busy_q;
+  logic                [      GFT_FEED_LINES-1:0]                           stored_busy_q;
+  decide_route_rec_t   [      GFT_FEED_LINES-1:0]                           route_rec_q;
+  decide_route_rec_t   [      GFT_FEED_LINES-1:0]                           route_next_q;
+  logic                [      GFT_FEED_LINES-1:0]                           record_shift;
+  logic                [      GFT_FEED_LINES-1:0]                           store_push;
+  logic                [      GFT_FEED_LINES-1:0]                           store_pop;
+
+  decide_store_rec_t   [      GFT_FEED_LINES-1:0][DECIDE_STORE_RECORDS-1:0] store_rec_q;
 
   // Pending feed events
-  logic                [      GFT_FEED_FEEDS-1:0]                     command_pending_q;
-  gft_feed_cmd_e       [      GFT_FEED_FEEDS-1:0]                     command_q;
-  logic                [      GFT_FEED_FEEDS-1:0][GFT_FEED_SEQ_W-1:0] command_value_q;
-  logic                [      GFT_FEED_FEEDS-1:0]                     lost_pending_q;
-  logic                [      GFT_FEED_FEEDS-1:0]                     mismatch_q;
+  logic                [      GFT_FEED_FEEDS-1:0]                           command_pending_q;
+  gft_feed_cmd_e       [      GFT_FEED_FEEDS-1:0]                           command_q;
+  logic                [      GFT_FEED_FEEDS-1:0][      GFT_FEED_SEQ_W-1:0] command_value_q;
+  logic                [      GFT_FEED_FEEDS-1:0]                           lost_pending_q;
+  logic                [      GFT_FEED_FEEDS-1:0]                           mismatch_q;
 
   // Pipeline view
-  decide_event_t                                                      select_event;
-  logic                [      GFT_FEED_FEEDS-1:0]                     feed_busy_early;
-  logic                [      GFT_FEED_FEEDS-1:0]                     feed_busy;
-  decide_feed_t        [      GFT_FEED_FEEDS-1:0]                     feed_table;
-  logic                [  DECIDE_OUT_LEVEL_W-1:0]                     out_reserved;
-  logic                [DECIDE_CHAIN_LEVEL_W-1:0]                     chain_reserved;
-  logic                                                               timer_in_pipe;
-  logic                [      GFT_FEED_FEEDS-1:0]                     timer_zero;
-  logic                [      GFT_FEED_FEEDS-1:0]                     timer_run;
-  logic                                                               chain_idle;
+  decide_event_t                                                            select_event;
+  logic                [      GFT_FEED_FEEDS-1:0]                           feed_busy_early;
+  logic                [      GFT_FEED_FEEDS-1:0]                           feed_busy;
+  decide_feed_t        [      GFT_FEED_FEEDS-1:0]                           feed_table;
+  logic                [  DECIDE_OUT_LEVEL_W-1:0]                           out_reserved;
+  logic                [DECIDE_CHAIN_LEVEL_W-1:0]                           chain_reserved;
+  logic                                                                     timer_in_pipe;
+  logic                [      GFT_FEED_FEEDS-1:0]                           timer_zero;
+  logic                [      GFT_FEED_FEEDS-1:0]                           timer_run;
+  logic                                                                     chain_idle;
 
   // Stage 3 results
-  decide_event_t                                                      done_event;
-  logic                                                               done_retry;
-  logic                                                               answer_valid;
-  gft_feed_route_e                                                    answer_route;
-  logic                                                               record_valid;
-  decide_route_rec_t                                                  record;
-  gft_feed_alloc_req_t                                                alloc;
-  logic                                                               alloc_lose;
-  logic                [          OUT_PUSH_W-1:0]                     out_push_count;
-  gft_feed_out_cmd_t   [     DECIDE_OUT_PUSH-1:0]                     out_push;
-  logic                [        CHAIN_PUSH_W-1:0]                     chain_push_count;
-  gft_feed_chain_t     [   DECIDE_CHAIN_PUSH-1:0]                     chain_push;
-  gft_feed_request_t                                                  request;
-  logic                                                               timer_load;
-  logic                [    GFT_FEED_TIMER_W-1:0]                     timer_load_value;
-  logic                                                               mismatch;
-  gft_feed_events_t                                                   pipe_events;
+  decide_event_t                                                            done_event;
+  logic                                                                     done_retry;
+  logic                                                                     answer_valid;
+  gft_feed_route_e                                                          answer_route;
+  logic                                                                     record_valid;
+  decide_route_rec_t                                                        record;
+  gft_feed_alloc_req_t                                                      alloc;
+  logic                                                                     alloc_lose;
+  logic                [          OUT_PUSH_W-1:0]                           out_push_count;
+  gft_feed_out_cmd_t   [     DECIDE_OUT_PUSH-1:0]                           out_push;
+  logic                [        CHAIN_PUSH_W-1:0]                           chain_push_count;
+  gft_feed_chain_t     [   DECIDE_CHAIN_PUSH-1:0]                           chain_push;
+  gft_feed_request_t                                                        request;
+  logic                                                                     timer_load;
+  logic                [    GFT_FEED_TIMER_W-1:0]                           timer_load_value;
+  logic                                                                     mismatch;
+  gft_feed_events_t                                                         pipe_events;
 
   // Queues
-  logic                                                               out_head_valid;
-  gft_feed_out_cmd_t                                                  out_head;
-  logic                [  DECIDE_OUT_LEVEL_W-1:0]                     out_level;
-  logic                                                               chain_head_valid;
-  gft_feed_chain_t                                                    chain_head;
-  logic                [DECIDE_CHAIN_LEVEL_W-1:0]                     chain_level;
+  logic                                                                     out_head_valid;
+  gft_feed_out_cmd_t                                                        out_head;
+  logic                [  DECIDE_OUT_LEVEL_W-1:0]                           out_level;
+  logic                                                                     chain_head_valid;
+  gft_feed_chain_t                                                          chain_head;
+  logic                [DECIDE_CHAIN_LEVEL_W-1:0]                           chain_level;
 
   // Cell answer context, aligned with the request and then with the answer
   typedef struct packed {
@@ -123,12 +123,11 @@ module gft_feed_decide
   for (genvar line = 0; line < GFT_FEED_LINES; line++) begin : g_direct
     assign verdict_to_pipe[line] = route_rec_q[line].route == GFT_FEED_ROUTE_CUT
         || (route_rec_q[line].route == GFT_FEED_ROUTE_DROP && !route_rec_q[line].ignore
-            && route_rec_q[line].pkt_kind != GFT_FEED_PKT_DATA && verdict_good_q[line]);
-    assign verdict_direct[line] = verdict_pending_q[line] && route_rec_q[line].valid
-        && route_rec_q[line].final_route && !verdict_to_pipe[line]
-        && !(route_rec_q[line].route == GFT_FEED_ROUTE_STORE && store_rec_q[line].valid);
-    assign stored_direct[line] = stored_pending_q[line] && !stored_q[line].good
-        && store_rec_q[line].valid;
+            && route_rec_q[line].pkt_kind != GFT_FEED_PKT_DATA && route_rec_q[line].good);
+    assign verdict_direct[line] = route_rec_q[line].valid && route_rec_q[line].verdict
+        && route_rec_q[line].final_route && !verdict_to_pipe[line];
+    assign stored_direct[line] = store_rec_q[line][0].valid && store_rec_q[line][0].stored
+        && !store_rec_q[line][0].good;
   end
 
   // Stage 0: route requests, then line events, then feeds round-robin
@@ -140,6 +139,7 @@ module gft_feed_decide
   logic [    GFT_FEED_FEEDS-1:0] host_ready;
   logic [    GFT_FEED_FEEDS-1:0] lost_ready;
   logic [    GFT_FEED_FEEDS-1:0] timer_ready;
+  logic [    GFT_FEED_FEEDS-1:0] deliver_want;
   logic [    GFT_FEED_FEEDS-1:0] deliver_ready;
   logic [    GFT_FEED_FEEDS-1:0] feed_ready;
 
@@ -165,12 +165,15 @@ module gft_feed_decide
 
   for (genvar line = 0; line < GFT_FEED_LINES; line++) begin : g_line_ready
     assign route_ready[line] = route_pending_q[line] && !feed_busy_early[route_req_q[line].feed];
-    assign verdict_ready[line] = verdict_pending_q[line] && !verdict_busy_q[line]
-        && route_rec_q[line].valid && route_rec_q[line].final_route && verdict_to_pipe[line]
+    assign verdict_ready[line] = route_rec_q[line].valid && route_rec_q[line].verdict
+        && !verdict_busy_q[line] && route_rec_q[line].final_route && verdict_to_pipe[line]
         && !feed_busy_early[route_rec_q[line].feed]
         && ((route_rec_q[line].pkt_kind == GFT_FEED_PKT_END) ? room_verdict_end : room_verdict);
-    assign stored_ready[line] = stored_pending_q[line] && stored_q[line].good && !stored_busy_q[line]
-        && store_rec_q[line].valid && !feed_busy_early[store_rec_q[line].feed] && room_stored;
+
+    // Stored pulses give way to a waiting delivery, which needs the chain queue idle
+    assign stored_ready[line] = store_rec_q[line][0].valid && store_rec_q[line][0].stored
+        && store_rec_q[line][0].good && !stored_busy_q[line]
+        && !feed_busy_early[store_rec_q[line][0].feed] && room_stored && !(|deliver_want);
   end
 
   for (genvar feed = 0; feed < GFT_FEED_FEEDS; feed++) begin : g_feed_ready
@@ -181,8 +184,9 @@ module gft_feed_decide
     assign lost_ready[feed] = lost_pending_q[feed] && waiting && room_one_out;
     assign timer_ready[feed] = feed_table[feed].gap != GFT_FEED_GAP_NONE && timer_zero[feed]
         && waiting && room_one_out && request_free;
-    assign deliver_ready[feed] = feed_table[feed].front.valid && !feed_table[feed].in_flight
-        && chain_idle && room_one_out;
+    assign deliver_want[feed] = feed_table[feed].front.valid && !feed_table[feed].in_flight
+        && room_one_out;
+    assign deliver_ready[feed] = deliver_want[feed] && chain_idle && chain_reserved == '0;
     assign feed_ready[feed] = !feed_busy[feed]
         && (host_ready[feed] || lost_ready[feed] || timer_ready[feed] || deliver_ready[feed]);
     assign timer_run[feed] = feed_table[feed].gap != GFT_FEED_GAP_NONE && waiting;
@@ -231,18 +235,18 @@ module gft_feed_decide
       select_event.pkt_kind = route_rec_q[pick_line].pkt_kind;
       select_event.seq      = route_rec_q[pick_line].seq;
       select_event.seq_end  = route_rec_q[pick_line].seq_end;
-      select_event.good     = verdict_good_q[pick_line];
+      select_event.good     = route_rec_q[pick_line].good;
     end else if (pick_stored) begin
       select_event.valid   = 1'b1;
       select_event.kind    = DECIDE_EV_STORED;
       select_event.line    = pick_line;
-      select_event.feed    = store_rec_q[pick_line].feed;
-      select_event.seq     = store_rec_q[pick_line].seq;
-      select_event.seq_end = store_rec_q[pick_line].seq_end;
+      select_event.feed    = store_rec_q[pick_line][0].feed;
+      select_event.seq     = store_rec_q[pick_line][0].seq;
+      select_event.seq_end = store_rec_q[pick_line][0].seq_end;
       select_event.good    = 1'b1;
-      select_event.head    = stored_q[pick_line].head;
-      select_event.tail    = stored_q[pick_line].tail;
-      select_event.cells   = stored_q[pick_line].cells;
+      select_event.head    = store_rec_q[pick_line][0].head;
+      select_event.tail    = store_rec_q[pick_line][0].tail;
+      select_event.cells   = store_rec_q[pick_line][0].cells;
     end else if (pick_feed) begin
       select_event.valid = 1'b1;
       select_event.feed  = pick_feed_index;
@@ -349,12 +353,28 @@ module gft_feed_decide
     // Route records. The parser may ask for a packet's route before the
     // verdict of the packet ahead of it is taken, so each line keeps two
     // records, the older first. A cell answer belongs to the older record
-    // still waiting for its route.
+    // still waiting for its route, and a verdict to the older one still
+    // waiting for its verdict.
     decide_route_rec_t record_first;
     decide_route_rec_t record_second;
+    decide_store_rec_t record_judged;
 
     assign record_shift[line] = verdict_direct[line]
         || (done_here && done_event.kind == DECIDE_EV_VERDICT);
+    logic judged_first;
+
+    assign judged_first = !route_rec_q[line].verdict;
+    assign store_push[line] = parse_decide_verdict[line].valid && (judged_first
+        ? route_rec_q[line].valid && route_rec_q[line].route == GFT_FEED_ROUTE_STORE
+        : route_next_q[line].valid && route_next_q[line].route == GFT_FEED_ROUTE_STORE);
+
+    always_comb begin
+      record_judged = '0;
+      record_judged.valid = 1'b1;
+      record_judged.feed = judged_first ? route_rec_q[line].feed : route_next_q[line].feed;
+      record_judged.seq = judged_first ? route_rec_q[line].seq : route_next_q[line].seq;
+      record_judged.seq_end = judged_first ? route_rec_q[line].seq_end : route_next_q[line].seq_end;
+    end
 
     always_comb begin
       record_first  = route_rec_q[line];
@@ -366,6 +386,14 @@ module gft_feed_decide
       end else if (reply_here) begin
         record_second.final_route = 1'b1;
         record_second.route       = reply_grant ? GFT_FEED_ROUTE_STORE : GFT_FEED_ROUTE_DROP;
+      end
+
+      if (parse_decide_verdict[line].valid && !route_rec_q[line].verdict) begin
+        record_first.verdict = 1'b1;
+        record_first.good    = parse_decide_verdict[line].good;
+      end else if (parse_decide_verdict[line].valid) begin
+        record_second.verdict = 1'b1;
+        record_second.good    = parse_decide_verdict[line].good;
       end
 
       if (record_shift[line]) begin
@@ -392,63 +420,79 @@ module gft_feed_decide
       end
     end
 
-    // Verdicts
+    // A verdict in the pipeline
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        verdict_pending_q[line] <= 1'b0;
-        verdict_good_q[line]    <= 1'b0;
-        verdict_busy_q[line]    <= 1'b0;
-      end else begin
-        if (parse_decide_verdict[line].valid) begin
-          verdict_pending_q[line] <= 1'b1;
-          verdict_good_q[line]    <= parse_decide_verdict[line].good;
-        end else if (verdict_direct[line]
-                     || (done_here && done_event.kind == DECIDE_EV_VERDICT)) begin
-          verdict_pending_q[line] <= 1'b0;
+        verdict_busy_q[line] <= 1'b0;
+      end else if (picked && select_event.kind == DECIDE_EV_VERDICT) begin
+        verdict_busy_q[line] <= 1'b1;
+      end else if (done_here && done_event.kind == DECIDE_EV_VERDICT) begin
+        verdict_busy_q[line] <= 1'b0;
+      end
+    end
+
+    // Store records, from a STORE verdict until its stored pulse is taken. A
+    // pulse belongs to the oldest record still waiting for one, which may be
+    // the record its verdict opens in the same cycle.
+    decide_store_rec_t [DECIDE_STORE_RECORDS-1:0] store_next;
+
+    assign store_pop[line] = stored_direct[line]
+        || (done_here && done_event.kind == DECIDE_EV_STORED);
+
+    always_comb begin
+      logic marked;
+      logic placed;
+
+      store_next = store_rec_q[line];
+
+      marked = 1'b0;
+      for (int unsigned slot = 0; slot < DECIDE_STORE_RECORDS; slot++) begin
+        if (store_decide_stored[line].valid && !marked && store_next[slot].valid
+            && !store_next[slot].stored) begin
+          store_next[slot].stored = 1'b1;
+          store_next[slot].good   = store_decide_stored[line].good;
+          store_next[slot].head   = store_decide_stored[line].head;
+          store_next[slot].tail   = store_decide_stored[line].tail;
+          store_next[slot].cells  = store_decide_stored[line].cells;
+          marked                  = 1'b1;
         end
-        if (picked && select_event.kind == DECIDE_EV_VERDICT) begin
-          verdict_busy_q[line] <= 1'b1;
-        end else if (done_here && done_event.kind == DECIDE_EV_VERDICT) begin
-          verdict_busy_q[line] <= 1'b0;
+      end
+
+      if (store_pop[line]) begin
+        for (int unsigned slot = 0; slot + 1 < DECIDE_STORE_RECORDS; slot++) begin
+          store_next[slot] = store_next[slot+1];
+        end
+        store_next[DECIDE_STORE_RECORDS-1].valid = 1'b0;
+      end
+
+      placed = 1'b0;
+      for (int unsigned slot = 0; slot < DECIDE_STORE_RECORDS; slot++) begin
+        if (store_push[line] && !placed && !store_next[slot].valid) begin
+          store_next[slot] = record_judged;
+          if (store_decide_stored[line].valid && !marked) begin
+            store_next[slot].stored = 1'b1;
+            store_next[slot].good   = store_decide_stored[line].good;
+            store_next[slot].head   = store_decide_stored[line].head;
+            store_next[slot].tail   = store_decide_stored[line].tail;
+            store_next[slot].cells  = store_decide_stored[line].cells;
+          end
+          placed = 1'b1;
         end
       end
     end
 
-    // Store record, from a STORE verdict to its stored pulse
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        store_rec_q[line] <= '0;
-      end else if (verdict_direct[line] && route_rec_q[line].route == GFT_FEED_ROUTE_STORE) begin
-        store_rec_q[line].valid   <= 1'b1;
-        store_rec_q[line].feed    <= route_rec_q[line].feed;
-        store_rec_q[line].seq     <= route_rec_q[line].seq;
-        store_rec_q[line].seq_end <= route_rec_q[line].seq_end;
-      end else if (stored_direct[line] || (done_here && done_event.kind == DECIDE_EV_STORED)) begin
-        store_rec_q[line].valid <= 1'b0;
-      end
-    end
-
-    // Stored pulses
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stored_pending_q[line] <= 1'b0;
-        stored_busy_q[line]    <= 1'b0;
+        store_rec_q[line]   <= '0;
+        stored_busy_q[line] <= 1'b0;
       end else begin
-        if (store_decide_stored[line].valid) begin
-          stored_pending_q[line] <= 1'b1;
-        end else if (stored_direct[line] || (done_here && done_event.kind == DECIDE_EV_STORED)) begin
-          stored_pending_q[line] <= 1'b0;
-        end
+        store_rec_q[line] <= store_next;
         if (picked && select_event.kind == DECIDE_EV_STORED) begin
           stored_busy_q[line] <= 1'b1;
         end else if (done_here && done_event.kind == DECIDE_EV_STORED) begin
           stored_busy_q[line] <= 1'b0;
         end
       end
-    end
-
-    always_ff @(posedge clk) begin
-      if (store_decide_stored[line].valid) stored_q[line] <= store_decide_stored[line];
     end
 
     // Route answers, from stage 3 or from the cell answer
@@ -513,7 +557,7 @@ module gft_feed_decide
                    && (store_decide_alloc.refuse_quota || store_decide_alloc.refuse_full)
                    && reply_context_q.feed == GFT_FEED_W'(feed)) begin
         lost_pending_q[feed] <= 1'b1;
-      end else if (done_here && done_event.kind == DECIDE_EV_LOST) begin
+      end else if (done_here && done_event.kind == DECIDE_EV_LOST && !done_retry) begin
         lost_pending_q[feed] <= 1'b0;
       end
     end

@@ -1,8 +1,9 @@
 // Decision pipeline and feed table. Stage 1 reads the feed's entry and adds
 // seq and count, stage 2 runs every 64-bit compare and the gap difference, and
-// stage 3 applies the rules to those bits and writes the entry back. We never
-// bypass a result: stage 0 holds a feed back while stage 1 or 2 carries it,
-// so stage 1 always reads an entry that every earlier decision has written.
+// stage 3 applies the rules to those bits and writes the entry back. Stage 0
+// holds a feed back while stage 1 carries it, and an entry that stage 3
+// writes in the cycle stage 1 reads it goes straight into the stage 2
+// register, so the compares always see every earlier decision.
 module gft_feed_decide_pipe
   import gft_feed_pkg::*;
   import gft_feed_decide_pkg::*;
@@ -62,6 +63,9 @@ module gft_feed_decide_pipe
   logic            [GFT_FEED_SEQ_W-1:0] s3_gap_count_q;
 
   decide_feed_t                         s1_state;
+  logic                                 s1_bypass;
+  logic                                 s1_timer_zero;
+  decide_feed_t                         next_state;
   logic            [GFT_FEED_SEQ_W-1:0] s1_seq_end;
   decide_compare_t                      s2_compare;
 
@@ -103,17 +107,28 @@ module gft_feed_decide_pipe
       || (s2_event_q.valid && s2_event_q.kind == DECIDE_EV_TIMER)
       || (s3_event_q.valid && s3_event_q.kind == DECIDE_EV_TIMER);
 
-  // Interlock view
+  // Interlock view. A feed event also waits while a feed event of its feed is
+  // in stage 2 or 3, whose pending mark only clears at stage 3.
+  logic s2_feed_event;
+  logic s3_feed_event;
+
+  assign s2_feed_event = s2_event_q.kind inside {DECIDE_EV_DELIVER, DECIDE_EV_TIMER, DECIDE_EV_LOST,
+                                                 DECIDE_EV_HOST};
+  assign s3_feed_event = s3_event_q.kind inside {DECIDE_EV_DELIVER, DECIDE_EV_TIMER, DECIDE_EV_LOST,
+                                                 DECIDE_EV_HOST};
+
   for (genvar feed = 0; feed < GFT_FEED_FEEDS; feed++) begin : g_busy
-    assign feed_busy_early[feed] =
-        (s1_event_q.valid && s1_event_q.feed == GFT_FEED_W'(feed))
-        || (s2_event_q.valid && s2_event_q.feed == GFT_FEED_W'(feed));
+    assign feed_busy_early[feed] = s1_event_q.valid && s1_event_q.feed == GFT_FEED_W'(feed);
     assign feed_busy[feed] = feed_busy_early[feed]
-        || (s3_event_q.valid && s3_event_q.feed == GFT_FEED_W'(feed));
+        || (s2_event_q.valid && s2_event_q.feed == GFT_FEED_W'(feed) && s2_feed_event)
+        || (s3_event_q.valid && s3_event_q.feed == GFT_FEED_W'(feed) && s3_feed_event);
   end
 
   // Stage 1: table read and the 64-bit end
-  assign s1_state = feed_table[s1_event_q.feed];
+  assign s1_bypass = s1_event_q.valid && s3_event_q.valid && s3_event_q.feed == s1_event_q.feed;
+  assign s1_state = s1_bypass ? next_state : feed_table[s1_event_q.feed];
+  assign s1_timer_zero = (s1_bypass && timer_load) ? timer_load_value == '0
+                                                   : timer_zero[s1_event_q.feed];
   assign s1_seq_end = (s1_event_q.kind == DECIDE_EV_ROUTE)
       ? s1_event_q.seq + GFT_FEED_SEQ_W'(s1_event_q.count) : s1_event_q.seq_end;
 
@@ -132,7 +147,7 @@ module gft_feed_decide_pipe
 
   always_ff @(posedge clk) begin
     s2_state_q      <= s1_state;
-    s2_timer_zero_q <= timer_zero[s1_event_q.feed];
+    s2_timer_zero_q <= s1_timer_zero;
     s3_state_q      <= s2_state_q;
     s3_timer_zero_q <= s2_timer_zero_q;
     s3_compare_q    <= s2_compare;
@@ -181,7 +196,6 @@ module gft_feed_decide_pipe
   end
 
   // Stage 3: the rules
-  decide_feed_t      next_state;
   gft_feed_chain_t   chain_standby;
   gft_feed_chain_t   chain_front;
   gft_feed_chain_t   chain_held;
@@ -532,9 +546,11 @@ module gft_feed_decide_pipe
           end
         end
 
-        // Store refusal while a gap was open
+        // Store refusal while a gap was open. A packet routed just before may
+        // have closed the gap for a time, and the mark then waits.
         DECIDE_EV_LOST: begin
           declare_lost = state.gap != GFT_FEED_GAP_NONE && !state.in_flight && !state.front.valid;
+          done_retry   = state.gap != GFT_FEED_GAP_NONE && !declare_lost;
         end
 
         // Host command, once nothing of the feed is in flight

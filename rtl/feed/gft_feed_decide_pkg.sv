@@ -8,6 +8,7 @@ package gft_feed_decide_pkg;
   localparam int unsigned DECIDE_CHAIN_LEVEL_W = $clog2(DECIDE_CHAIN_DEPTH + 1);
   localparam int unsigned DECIDE_OUT_PUSH = 2;
   localparam int unsigned DECIDE_CHAIN_PUSH = 3;
+  localparam int unsigned DECIDE_STORE_RECORDS = 4;
 
   typedef enum logic [2:0] {
     DECIDE_EV_ROUTE = 3'd0,
@@ -101,24 +102,31 @@ package gft_feed_decide_pkg;
     logic gap_end_lt_heartbeat;
   } decide_compare_t;
 
-  // Route record of one line, from the route decision to the verdict
+  // Route record of one line, from the route decision until its verdict is taken
   typedef struct packed {
     logic                      valid;
     logic                      final_route;
     gft_feed_route_e           route;
     gft_feed_pkt_kind_e        pkt_kind;
     logic                      ignore;
+    logic                      verdict;
+    logic                      good;
     logic [GFT_FEED_W-1:0]     feed;
     logic [GFT_FEED_SEQ_W-1:0] seq;
     logic [GFT_FEED_SEQ_W-1:0] seq_end;
   } decide_route_rec_t;
 
-  // A STORE packet between its verdict and its stored pulse
+  // A STORE packet from its verdict until its stored pulse is taken
   typedef struct packed {
-    logic                      valid;
-    logic [GFT_FEED_W-1:0]     feed;
-    logic [GFT_FEED_SEQ_W-1:0] seq;
-    logic [GFT_FEED_SEQ_W-1:0] seq_end;
+    logic                               valid;
+    logic [GFT_FEED_W-1:0]              feed;
+    logic [GFT_FEED_SEQ_W-1:0]          seq;
+    logic [GFT_FEED_SEQ_W-1:0]          seq_end;
+    logic                               stored;
+    logic                               good;
+    logic [GFT_FEED_CELL_W-1:0]         head;
+    logic [GFT_FEED_CELL_W-1:0]         tail;
+    logic [GFT_FEED_PACKET_CELLS_W-1:0] cells;
   } decide_store_rec_t;
 
 endpackage

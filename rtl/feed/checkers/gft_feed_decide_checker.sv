@@ -1,9 +1,10 @@
-// Interlock, answer time, pending-event and handshake assertions for gft_feed_decide
+// Interlock, answer time, line queue and handshake assertions for gft_feed_decide
 module gft_feed_decide_checker
   import gft_feed_pkg::*;
   import gft_feed_decide_pkg::*;
 #(
-    localparam int unsigned ROUTE_WAIT_MAX = 12
+    // Two cycles inside the parser's limit of 12
+    localparam int unsigned ROUTE_ANSWER_MAX = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,12 +28,14 @@ module gft_feed_decide_checker
     input logic                                     request_decide_ready,
 
     input logic [GFT_FEED_LINES-1:0] route_pending,
-    input logic [GFT_FEED_LINES-1:0] verdict_pending,
-    input logic [GFT_FEED_LINES-1:0] stored_pending,
     input decide_route_rec_t [GFT_FEED_LINES-1:0] route_rec,
     input decide_route_rec_t [GFT_FEED_LINES-1:0] route_next,
     input logic [GFT_FEED_LINES-1:0] record_shift,
-    input decide_store_rec_t [GFT_FEED_LINES-1:0] store_rec,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input decide_store_rec_t [GFT_FEED_LINES-1:0][DECIDE_STORE_RECORDS-1:0] store_rec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [GFT_FEED_LINES-1:0] store_push,
+    input logic [GFT_FEED_LINES-1:0] store_pop,
     input logic [$clog2(DECIDE_OUT_PUSH+1)-1:0] out_push_count,
     input logic [DECIDE_OUT_LEVEL_W-1:0] out_level,
     input logic [$clog2(DECIDE_CHAIN_PUSH+1)-1:0] chain_push_count,
@@ -41,7 +44,8 @@ module gft_feed_decide_checker
     input logic record_line
 );
 
-  // Interlock: no two decisions on one feed in stages 1 to 3
+  // Interlock: decisions on one feed are at least two stages apart, and stage
+  // 1 takes the entry from stage 3 when both carry the feed
   property stages_apart(logic first_valid, logic [GFT_FEED_W-1:0] first_feed, logic second_valid,
                         logic [GFT_FEED_W-1:0] second_feed);
     @(posedge clk) disable iff (!rst_n) first_valid && second_valid |-> first_feed != second_feed;
@@ -49,32 +53,43 @@ module gft_feed_decide_checker
 
   a_interlock_12 :
   assert property (stages_apart(s1_event.valid, s1_event.feed, s2_event.valid, s2_event.feed));
-  a_interlock_13 :
-  assert property (stages_apart(s1_event.valid, s1_event.feed, s3_event.valid, s3_event.feed));
   a_interlock_23 :
   assert property (stages_apart(s2_event.valid, s2_event.feed, s3_event.valid, s3_event.feed));
+
+  logic s1_feed_event;
+  logic s3_feed_event;
+
+  assign s1_feed_event = s1_event.kind inside {DECIDE_EV_DELIVER, DECIDE_EV_TIMER, DECIDE_EV_LOST,
+                                               DECIDE_EV_HOST};
+  assign s3_feed_event = s3_event.kind inside {DECIDE_EV_DELIVER, DECIDE_EV_TIMER, DECIDE_EV_LOST,
+                                               DECIDE_EV_HOST};
+
+  a_feed_events_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_event.valid && s3_event.valid && s1_event.feed == s3_event.feed
+      |-> !(s1_feed_event && s3_feed_event));
 
   for (genvar line = 0; line < GFT_FEED_LINES; line++) begin : g_line
     // Every route request is answered once, in time
     a_route_answer :
     assert property (@(posedge clk) disable iff (!rst_n)
-        parse_decide_route_req[line].valid |-> ##[1:ROUTE_WAIT_MAX] decide_parse_route[line].valid);
+        parse_decide_route_req[line].valid |-> ##[1:ROUTE_ANSWER_MAX] decide_parse_route[line].valid);
 
     a_route_not_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
         parse_decide_route_req[line].valid |-> !route_pending[line]);
 
-    a_verdict_not_pending :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        parse_decide_verdict[line].valid |-> !verdict_pending[line]);
+    // A verdict belongs to the older route record still without one, whose
+    // route is known
+    logic judged_known;
 
-    a_verdict_answered :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        parse_decide_verdict[line].valid |-> route_rec[line].valid && route_rec[line].final_route);
+    assign judged_known = route_rec[line].verdict
+        ? route_next[line].valid && !route_next[line].verdict && route_next[line].final_route
+        : route_rec[line].valid && route_rec[line].final_route;
 
-    a_stored_not_pending :
+    a_verdict_record :
     assert property (@(posedge clk) disable iff (!rst_n)
-        store_decide_stored[line].valid |-> !stored_pending[line]);
+        parse_decide_verdict[line].valid |-> judged_known);
 
     // At most two route records per line, and the older one goes first
     a_record_free :
@@ -85,10 +100,30 @@ module gft_feed_decide_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         route_next[line].valid |-> route_rec[line].valid);
 
-    // A stored pulse belongs to a STORE verdict of its line
+    // The store records never overflow, and a stored pulse always finds the
+    // STORE verdict it belongs to
+    logic store_full;
+    logic store_waiting;
+
+    assign store_full = store_rec[line][DECIDE_STORE_RECORDS-1].valid;
+    always_comb begin
+      store_waiting = 1'b0;
+      for (int unsigned slot = 0; slot < DECIDE_STORE_RECORDS; slot++) begin
+        if (store_rec[line][slot].valid && !store_rec[line][slot].stored) store_waiting = 1'b1;
+      end
+    end
+
+    a_store_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        store_push[line] |-> !store_full || store_pop[line]);
+
     a_stored_known :
     assert property (@(posedge clk) disable iff (!rst_n)
-        store_decide_stored[line].valid |-> ##[0:2] store_rec[line].valid);
+        store_decide_stored[line].valid |-> store_waiting || store_push[line]);
+
+    a_store_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        store_rec[line][1].valid |-> store_rec[line][0].valid);
   end
 
   // The store answers every cell request exactly one cycle later
@@ -165,12 +200,12 @@ bind gft_feed_decide gft_feed_decide_checker u_gft_feed_decide_checker (
     .out_decide_cmd_ready  (out_decide_cmd_ready),
     .request_decide_ready  (request_decide_ready),
     .route_pending         (route_pending_q),
-    .verdict_pending       (verdict_pending_q),
-    .stored_pending        (stored_pending_q),
     .route_rec             (route_rec_q),
     .route_next            (route_next_q),
     .record_shift          (record_shift),
     .store_rec             (store_rec_q),
+    .store_push            (store_push),
+    .store_pop             (store_pop),
     .out_push_count        (out_push_count),
     .out_level             (out_level),
     .chain_push_count      (chain_push_count),

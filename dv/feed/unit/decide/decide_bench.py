@@ -242,6 +242,7 @@ class DecideBench:
         self.line_busy = [False] * LINES
         self.next_alloc = None
         self.alloc_answer = None
+        self.line_drivers = []
 
     def config(self):
         return CFG.pack(request_max=self.request_max, request_tries=self.request_tries,
@@ -281,6 +282,8 @@ class DecideBench:
             if not int(dut.rst_n.value):
                 continue
             self.sample()
+            for driver in self.line_drivers:
+                driver.step()
             self.drive()
 
     def sample(self):
@@ -420,3 +423,90 @@ class DecideBench:
         states = {feed: self.state(feed) for feed in range(FEEDS) if self.state(feed)["enabled"]}
         assert not busy, f"cells still held: {details}, feeds {states}"
         assert len(self.store.free) == self.store.cells
+
+
+class LineRate:
+    """One line's parser at the line rate: frames back to back, each packet's route request after
+    its count beat, its verdict with its last payload word and its stored pulse a few cycles later.
+    A packet's words leave one a cycle once its route is known and behind the packet ahead, so the
+    next request can come before the verdict ahead of it."""
+
+    HEADERS = 14 + 20 + 8
+    FCS = 4
+    WIRE_EXTRA = 8 + 12
+
+    def __init__(self, bench, line, speed_25g=True, rng=None):
+        self.bench = bench
+        self.line = line
+        self.speed_25g = speed_25g
+        self.random = rng or random.Random(line)
+        self.asked = deque()
+        self.answered = deque()
+        self.last_word = 0
+        self.last_stored = 0
+        self.waits = []
+        self.done = 0
+
+    def beat_cycle(self, start, beat):
+        # At 10G a beat comes on two cycles in five
+        return start + (beat if self.speed_25g else (beat * 5) // 2)
+
+    def frame_cycles(self, packet):
+        wire = max(self.HEADERS + packet.length + self.FCS, 64) + self.WIRE_EXTRA
+        return wire / 8 if self.speed_25g else wire / 8 * 2.5
+
+    async def run(self, packets, start):
+        """Send the packets with frames back to back from cycle start; returns at the last end."""
+        begin = float(start)
+        self.pending = deque()
+        for packet in packets:
+            beats = -(-(self.HEADERS + packet.length + self.FCS) // 8)
+            frame = int(begin)
+            self.pending.append((self.beat_cycle(frame, 7) + 1, self.beat_cycle(frame, beats - 1), packet))
+            begin += self.frame_cycles(packet)
+        self.bench.line_drivers.append(self)
+        while self.pending or self.asked or self.answered:
+            await FallingEdge(self.bench.dut.clk)
+        self.bench.line_drivers.remove(self)
+
+    def step(self):
+        """One cycle, after the bench has sampled the outputs and before it drives the inputs."""
+        bench = self.bench
+        now = bench.cycle
+        while bench.answers[self.line]:
+            answer_at, route = bench.answers[self.line].popleft()
+            asked_at, last_beat, packet = self.asked.popleft()
+            wait = answer_at - asked_at
+            self.waits.append(wait)
+            assert 1 <= wait <= ROUTE_WAIT_MAX, \
+                f"line {self.line}: route answer {wait} cycles after the request"
+            packet.route = route
+            words = -(-packet.length // 8)
+            end_at = max(last_beat + 3, answer_at + words, self.last_word + words)
+            self.last_word = end_at
+            self.answered.append((end_at, packet))
+        if self.answered and self.answered[0][0] <= now:
+            _, packet = self.answered.popleft()
+            self.finish(packet)
+        if self.pending and self.pending[0][0] <= now:
+            _, last_beat, packet = self.pending.popleft()
+            bench.route_req[self.line] = ROUTE_REQ.pack(
+                valid=1, feed=packet.feed, answer=int(packet.answer),
+                session_ok=int(packet.session_ok), kind=packet.kind, seq=packet.seq,
+                count=packet.count, length=packet.length)
+            self.asked.append((now, last_beat, packet))
+
+    def finish(self, packet):
+        bench = self.bench
+        good = packet.good
+        assert not bench.verdict[self.line], f"line {self.line}: two verdicts in a cycle"
+        bench.verdict[self.line] = VERDICT.pack(valid=1, good=int(good))
+        if packet.route == CUT:
+            bench.output.cut_end(self.line, packet, good)
+        if packet.route == STORE:
+            # The writer places the last RAM word one to four cycles after the eop word
+            at = max(bench.cycle + self.random.randint(1, 4), self.last_stored + 1)
+            self.last_stored = at
+            word = STORED.pack(**bench.store.written(self.line, packet, good))
+            bench.pending_stored.append((at, self.line, word))
+        self.done += 1

@@ -1,5 +1,6 @@
 """Feed rules of the decision unit as a transaction model, and the port layouts."""
 
+from collections import deque
 from dataclasses import dataclass, field
 
 FEEDS = 8
@@ -127,7 +128,8 @@ class RuleModel:
     def __init__(self, request_max=1000, request_tries=3):
         self.feeds = [Feed() for _ in range(FEEDS)]
         self.records = [None] * LINES
-        self.store_records = [None] * LINES
+        # STORE packets of each line from their verdict to their stored pulse, oldest first
+        self.store_records = [deque() for _ in range(LINES)]
         self.request_max = request_max
         self.request_tries = request_tries
         self.counts = dict.fromkeys(EVENT_NAMES, 0)
@@ -202,7 +204,7 @@ class RuleModel:
         result = Outputs()
         state = self.feeds[record.feed]
         if record.route == STORE:
-            self.store_records[line] = record
+            self.store_records[line].append(record)
             return result
         if record.route == CUT:
             state.in_flight = False
@@ -259,8 +261,7 @@ class RuleModel:
         return result
 
     def stored(self, line, head, good):
-        record = self.store_records[line]
-        self.store_records[line] = None
+        record = self.store_records[line].popleft()
         result = Outputs()
         if not good:
             return result

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from decide_bench import CLOCK_PS, DecideBench, Packet
+from decide_bench import CLOCK_PS, DecideBench, LineRate, Packet
 from decide_model import (CMD_DISABLE, CMD_ENABLE, CMD_LEARN, CMD_SET_EXPECTED, CUT, DATA, DROP,
                           END, EVENT_NAMES, FEEDS, GAP_NONE, GAP_REQUEST, GAP_WAIT, HEARTBEAT,
                           OUT_CHAIN, OUT_CUT, OUT_END, OUT_GAP, STORE, RuleModel)
@@ -769,3 +769,92 @@ async def test_route_before_previous_verdict(dut):
     assert not bench.requests
     assert not bench.strategy.gaps[0] and not bench.strategy.gaps[5]
     bench.check_store_empty()
+
+
+def short_stream(rng, feed, first, packets, message_bytes=None):
+    """Packets of one message of 0 to 40 bytes, or of 1 to 7 messages of 40 bytes."""
+    stream = []
+    seq = first
+    for _ in range(packets):
+        if message_bytes is None:
+            count, size = 1, rng.randint(0, 40)
+        else:
+            count, size = rng.randint(1, 7), message_bytes
+        stream.append((seq, count, 20 + count * (2 + size)))
+        seq += count
+    return stream
+
+
+async def line_rate_run(bench, stream, skew, speed_25g=True, damaged=(), seed=1):
+    """Both lines carry the stream at the line rate, line B skew cycles behind line A (ahead when
+    negative). Packets in damaged are bad on line A. Every message must come out once and in
+    order, with no gap marker and no request, and the store must end empty."""
+    rng = random.Random(seed)
+    feed = 0
+    lines = []
+    for line in (0, 1):
+        packets = [Packet(feed, seq, count, length=length, good=not (line == 0 and seq in damaged))
+                   for seq, count, length in stream]
+        driver = LineRate(bench, line, speed_25g, random.Random(rng.random()))
+        start = bench.cycle + 4 + max(0, skew if line == 1 else -skew)
+        lines.append((driver, cocotb.start_soon(driver.run(packets, start))))
+    for _, task in lines:
+        await task
+    await bench.settle(200)
+    final = stream[-1][0] + stream[-1][1]
+    assert bench.strategy.next[feed] == final, \
+        f"skew {skew}: strategy at {bench.strategy.next[feed]}, exchange sent up to {final}"
+    assert not bench.strategy.gaps[feed], f"skew {skew}: gap markers {bench.strategy.gaps[feed]}"
+    assert not bench.requests, f"skew {skew}: requests {bench.requests}"
+    assert bench.state(feed)["in_flight"] == 0
+    bench.check_store_empty()
+    return max(max(driver.waits) for driver, _ in lines)
+
+
+@watchdog(400000)
+async def test_line_rate_short_packets_25g(dut):
+    """Short packets back to back on both lines at 25G for one feed, line B up to 60 cycles behind
+    or ahead, so that one copy of each range is cut through or stored and the other is stored."""
+    bench, run = await start(dut, gap_wait=2000, request_wait=2000)
+    rng = random.Random(25)
+    seq = 1
+    await run.enable(0, seq)
+    for skew in (0, 1, 5, 13, 30, 60, -3, -11, -60):
+        for message_bytes in (None, 40):
+            stream = short_stream(rng, 0, seq, 60, message_bytes)
+            wait = await line_rate_run(bench, stream, skew, seed=rng.random())
+            seq = stream[-1][0] + stream[-1][1]
+            dut._log.info("skew %d, messages %s: longest route answer %d cycles", skew,
+                          message_bytes, wait)
+    dut._log.info("counts %s", {name: value for name, value in bench.counts.items() if value})
+
+
+@watchdog(400000)
+async def test_line_rate_short_packets_10g(dut):
+    """The same at 10G, where a beat comes on two cycles in five."""
+    bench, run = await start(dut, gap_wait=4000, request_wait=4000)
+    rng = random.Random(10)
+    seq = 1
+    await run.enable(0, seq)
+    for skew in (0, 2, 27, 60, -5, -60):
+        stream = short_stream(rng, 0, seq, 40)
+        await line_rate_run(bench, stream, skew, speed_25g=False, seed=rng.random())
+        seq = stream[-1][0] + stream[-1][1]
+
+
+@watchdog(400000)
+async def test_line_rate_damaged_cut_copy(dut):
+    """Line A's copy of a range is cut through and ends bad, line B's good copy one cycle behind
+    takes its place, and short packets follow on both lines at the line rate. The pattern repeats
+    with other skews and with damaged copies among the short packets."""
+    bench, run = await start(dut, gap_wait=2000, request_wait=2000)
+    rng = random.Random(72)
+    seq = 72
+    await run.enable(0, seq)
+    for skew in (1, 1, 2, 5, 13, -1, -4):
+        stream = [(seq, 2, 20 + 2 * 42), (seq + 2, 4, 20 + 4 * 42), (seq + 6, 1, 20 + 42)]
+        stream += short_stream(rng, 0, seq + 7, 40)
+        damaged = {seq} | {first for first, _, _ in stream[3:] if rng.random() < 0.15}
+        await line_rate_run(bench, stream, skew, damaged=damaged, seed=rng.random())
+        seq = stream[-1][0] + stream[-1][1]
+    assert bench.counts["decide_bad_packet"] >= 1
