@@ -4,8 +4,8 @@
 -- inputs from the two lines, the store and the gap timer. Every register
 -- takes its next value from the values it held during the cycle. One feed,
 -- sequence numbers 0 to 3, data packets of one or two messages, one cell per
--- stored packet and at most two packets a line. Heartbeats, session ends,
--- learning and host commands are left out.
+-- stored packet and at most two packets a line, whose stored pulses may come
+-- late. Heartbeats, session ends, learning and host commands are left out.
 
 const
   SEQ_END: 4;
@@ -14,8 +14,21 @@ const
   OUT_DEPTH: 2;
   CHAIN_DEPTH: 4;
   REQUEST_TRIES: 1;
+  STORE_RECS: 2;
+  -- A stored pulse may come in any cycle after its verdict, behind the
+  -- line's next verdict. False gives it in the cycle after the verdict.
+  LATE_PULSES: true;
+  -- Route request shapes in use, of the five below
+  SHAPES: 5;
+  -- The store may refuse a cell request
+  REFUSALS: true;
   -- Turning the interlock off gives the same-feed counterexample
   INTERLOCK: true;
+  -- Stage 1 takes the entry that stage 3 writes, so an event may follow
+  -- its feed's previous one two cycles behind
+  BYPASS: true;
+  -- Stored pulses wait while a delivery waits for the chain queue
+  DELIVER_HOLD: true;
   -- A standby copy must cover expected. False keeps any copy that ends in
   -- the range in flight, which lets the front chain start above expected.
   STANDBY_COVERS: true;
@@ -28,9 +41,9 @@ type
   CellCount: 0..CELLS;
   Tries: 0..REQUEST_TRIES;
   Age: 0..2;
-  -- 0 nothing, 1 to 5 a route request, 6 good verdict, 7 bad verdict,
-  -- 8 stored pulse
-  LineAction: 0..8;
+  StoreCount: 0..STORE_RECS;
+  -- 0 nothing, 1 to 5 a route request, 6 good verdict, 7 bad verdict
+  LineAction: 0..7;
 
   GapState: enum {GAP_NONE, GAP_WAIT, GAP_REQUEST};
   Route: enum {ROUTE_DROP, ROUTE_CUT, ROUTE_STORE};
@@ -70,6 +83,15 @@ type
     stale: boolean;
   end;
 
+  -- A STORE packet from its verdict until its stored pulse is taken
+  StoreRec: record
+    valid: boolean;
+    seq: Seq;
+    seq_end: Seq;
+    stored: boolean;
+    good: boolean;
+  end;
+
   LineRec: record
     route_pending: boolean;
     req_seq: Seq;
@@ -82,11 +104,7 @@ type
     verdict_pending: boolean;
     verdict_good: boolean;
     verdict_busy: boolean;
-    store_rec: boolean;
-    store_seq: Seq;
-    store_end: Seq;
-    stored_pending: boolean;
-    stored_good: boolean;
+    store: array [0..STORE_RECS-1] of StoreRec;
     stored_busy: boolean;
     answer_valid: boolean;
     answer_route: Route;
@@ -95,8 +113,9 @@ type
   Env: record
     phase: Phase;
     route: Route;
-    storing: boolean;
-    storing_good: boolean;
+    -- Stored pulses still to come, oldest first
+    storing: StoreCount;
+    storing_good: array [0..STORE_RECS-1] of boolean;
     reserved: CellCount;
     sent: 0..PACKETS;
   end;
@@ -146,35 +165,77 @@ var
 
 function action_is_request(a: LineAction): boolean;
 begin
-  return a >= 1 & a <= 5;
+  return a >= 1 & a <= SHAPES;
 end;
 
--- Route requests as (seq, count): (0,1) (0,2) (1,1) (1,2) (2,2)
+-- Route requests as (seq, count): (0,1) (2,2) (0,2) (1,1) (1,2), so that
+-- the first three already give a held chain beside a front chain
 function request_seq(a: LineAction): Seq;
 begin
-  if a = 5 then return 2; end;
-  return (a - 1) / 2;
+  switch a
+  case 1, 3: return 0;
+  case 2: return 2;
+  else return 1;
+  end;
 end;
 
 function request_end(a: LineAction): Seq;
 begin
-  if a = 5 then return 4; end;
-  return (a - 1) / 2 + 1 + (a - 1) % 2;
+  switch a
+  case 1: return 1;
+  case 2: return 4;
+  case 3, 4: return 2;
+  else return 3;
+  end;
 end;
 
--- A line's next request comes after its previous verdict is taken, and a
--- verdict after the line's previous stored packet is placed. The frame gap
--- covers the few cycles that each takes.
+-- A line's next request comes after its previous verdict is taken, which
+-- the frame gap covers. A verdict may come while earlier stored pulses of the
+-- line are still to come or wait to be taken.
 function line_may_ask(l: Line): boolean;
 begin
   return env[l].phase = PH_IDLE & !lines[l].rec & !lines[l].route_pending
        & env[l].sent < PACKETS;
 end;
 
+function store_empty(l: Line): boolean;
+begin
+  for i: 0..STORE_RECS-1 do
+    if lines[l].store[i].valid then return false; end;
+  end;
+  return true;
+end;
+
+-- The frame time keeps a line's store records within their depth at the
+-- line rate, which the model takes as given
 function line_may_end(l: Line): boolean;
 begin
-  return env[l].phase = PH_ANSWERED & !env[l].storing & !lines[l].store_rec
-       & !lines[l].stored_pending;
+  return env[l].phase = PH_ANSWERED & !lines[l].store[STORE_RECS-1].valid
+       & (LATE_PULSES | env[l].storing = 0);
+end;
+
+procedure clear_line(var r: LineRec);
+begin
+  undefine r;
+  r.route_pending := false;
+  r.rec := false;
+  r.verdict_pending := false;
+  r.verdict_busy := false;
+  for i: 0..STORE_RECS-1 do
+    r.store[i].valid := false;
+  end;
+  r.stored_busy := false;
+  r.answer_valid := false;
+end;
+
+-- The head store record leaves and the others move up
+procedure store_pop(var r: LineRec);
+begin
+  for i: 0..STORE_RECS-2 do
+    r.store[i] := r.store[i + 1];
+  end;
+  undefine r.store[STORE_RECS-1];
+  r.store[STORE_RECS-1].valid := false;
 end;
 
 procedure clear_state(var f: FeedState);
@@ -286,10 +347,22 @@ begin
        & chain_count + chain_reserved() + chain_need(k) <= CHAIN_DEPTH;
 end;
 
--- Interlock: stage 0 holds back a feed that stage 1 or 2 still carries
+function feed_kind(k: Kind): boolean;
+begin
+  return k = EV_DELIVER | k = EV_TIMER | k = EV_LOST;
+end;
+
+-- Interlock: stage 0 holds an event back while stage 1 carries the feed,
+-- and a feed event also while a feed event is in stage 2 or 3
+function line_blocked(): boolean;
+begin
+  return INTERLOCK & s1.valid;
+end;
+
 function feed_blocked(): boolean;
 begin
-  return INTERLOCK & (s1.valid | s2.valid);
+  return INTERLOCK & (s1.valid | (s2.valid & feed_kind(s2.kind))
+                      | (s3.valid & feed_kind(s3.kind)));
 end;
 
 function standby_cells(): 0..1;
@@ -329,18 +402,10 @@ begin
   lost_pending := false;
   timer_due := false;
   for l: Line do
-    undefine lines[l];
-    lines[l].route_pending := false;
-    lines[l].rec := false;
-    lines[l].verdict_pending := false;
-    lines[l].verdict_busy := false;
-    lines[l].store_rec := false;
-    lines[l].stored_pending := false;
-    lines[l].stored_busy := false;
-    lines[l].answer_valid := false;
+    clear_line(lines[l]);
     undefine env[l];
     env[l].phase := PH_IDLE;
-    env[l].storing := false;
+    env[l].storing := 0;
     env[l].reserved := 0;
     env[l].sent := 0;
   end;
@@ -365,20 +430,19 @@ begin
   out_next := 0;
 end;
 
-ruleset a0: LineAction; a1: LineAction; refuse: boolean; expire: boolean do
+ruleset a0: LineAction; a1: LineAction; p0: boolean; p1: boolean; refuse: boolean;
+        expire: boolean do
   rule "clock"
-    -- Lines: a request only when idle, a verdict only after the answer and
-    -- never while the store still finishes the line's previous packet, and
-    -- the stored pulse in the cycle after a STORE verdict
+    -- Lines: a request only when idle and a verdict only after the answer.
+    -- The store gives a line's stored pulses in order, each in any cycle
+    -- after its verdict.
     (a0 = 0 | (action_is_request(a0) & line_may_ask(0))
-            | ((a0 = 6 | a0 = 7) & line_may_end(0))
-            | (a0 = 8 & env[0].storing))
-    & (!env[0].storing | a0 = 8)
+            | ((a0 = 6 | a0 = 7) & line_may_end(0)))
     & (a1 = 0 | (action_is_request(a1) & line_may_ask(1))
-            | ((a1 = 6 | a1 = 7) & line_may_end(1))
-            | (a1 = 8 & env[1].storing))
-    & (!env[1].storing | a1 = 8)
-    & (!refuse | alloc_valid)
+            | ((a1 = 6 | a1 = 7) & line_may_end(1)))
+    & (!p0 | env[0].storing > 0) & (!p1 | env[1].storing > 0)
+    & (LATE_PULSES | ((env[0].storing > 0) = p0 & (env[1].storing > 0) = p1))
+    & (!refuse | (REFUSALS & alloc_valid))
     & (!expire | (feed.gap != GAP_NONE & !feed.in_flight & !feed.front
                   & !timer_due))
   ==>
@@ -388,6 +452,9 @@ ruleset a0: LineAction; a1: LineAction; refuse: boolean; expire: boolean do
       next_env: array [Line] of Env;
       next_s1: Event;
       e: Event;
+      pulse: boolean;
+      placed: boolean;
+      want_deliver: boolean;
       next_lost_pending: boolean;
       next_timer_due: boolean;
       next_alloc_valid: boolean;
@@ -428,7 +495,35 @@ ruleset a0: LineAction; a1: LineAction; refuse: boolean; expire: boolean do
     -- Gap timer
     if expire then next_timer_due := true; end;
 
-    -- Pulses from the lines and the store
+    -- Pulses from the lines and the store. A stored pulse belongs to the
+    -- oldest store record still waiting for one.
+    for l: Line do
+      if l = 0 then pulse := p0; else pulse := p1; end;
+      if pulse then
+        placed := false;
+        for i: 0..STORE_RECS-1 do
+          if !placed & lines[l].store[i].valid & !lines[l].store[i].stored then
+            next_lines[l].store[i].stored := true;
+            next_lines[l].store[i].good := env[l].storing_good[0];
+            placed := true;
+          end;
+        end;
+        if !placed then error "stored pulse without its verdict"; end;
+        if !env[l].storing_good[0] then
+          next_free := next_free + 1;
+        end;
+        next_env[l].reserved := next_env[l].reserved - 1;
+        for i: 0..STORE_RECS-2 do
+          if i + 1 < env[l].storing then
+            next_env[l].storing_good[i] := env[l].storing_good[i + 1];
+          else
+            undefine next_env[l].storing_good[i];
+          end;
+        end;
+        undefine next_env[l].storing_good[STORE_RECS-1];
+        next_env[l].storing := env[l].storing - 1;
+      end;
+    end;
     for l: Line do
       if l = 0 then act := a0; else act := a1; end;
       if action_is_request(act) then
@@ -446,9 +541,22 @@ ruleset a0: LineAction; a1: LineAction; refuse: boolean; expire: boolean do
         next_lines[l].verdict_pending := true;
         next_lines[l].verdict_good := act = 6;
         next_env[l].phase := PH_IDLE;
+        -- A STORE verdict opens the line's next store record at once
         if env[l].route = ROUTE_STORE then
-          next_env[l].storing := true;
-          next_env[l].storing_good := act = 6;
+          next_env[l].storing_good[next_env[l].storing] := act = 6;
+          next_env[l].storing := next_env[l].storing + 1;
+          placed := false;
+          for i: 0..STORE_RECS-1 do
+            if !placed & !next_lines[l].store[i].valid then
+              next_lines[l].store[i].valid := true;
+              next_lines[l].store[i].seq := lines[l].rec_seq;
+              next_lines[l].store[i].seq_end := lines[l].rec_end;
+              next_lines[l].store[i].stored := false;
+              undefine next_lines[l].store[i].good;
+              placed := true;
+            end;
+          end;
+          if !placed then error "store records overflow"; end;
         end;
         undefine next_env[l].route;
         -- The output unit ends the cut-through packet with its verdict
@@ -459,16 +567,6 @@ ruleset a0: LineAction; a1: LineAction; refuse: boolean; expire: boolean do
           if act = 6 then out_next := out_cmd.stop; end;
           out_busy := false;
           undefine out_cmd;
-        end;
-      elsif act = 8 then
-        if lines[l].stored_pending then error "stored pulse overwritten"; end;
-        next_env[l].storing := false;
-        undefine next_env[l].storing_good;
-        next_env[l].reserved := next_env[l].reserved - 1;
-        next_lines[l].stored_pending := true;
-        next_lines[l].stored_good := env[l].storing_good;
-        if !env[l].storing_good then
-          next_free := next_free + 1;
         end;
       end;
       if lines[l].answer_valid then
@@ -484,12 +582,6 @@ ruleset a0: LineAction; a1: LineAction; refuse: boolean; expire: boolean do
     for l: Line do
       if lines[l].verdict_pending & !lines[l].verdict_busy
          & lines[l].rec_route != ROUTE_CUT then
-        if lines[l].rec_route = ROUTE_STORE then
-          if lines[l].store_rec then error "second packet waiting for its cells"; end;
-          next_lines[l].store_rec := true;
-          next_lines[l].store_seq := lines[l].rec_seq;
-          next_lines[l].store_end := lines[l].rec_end;
-        end;
         next_lines[l].verdict_pending := false;
         undefine next_lines[l].verdict_good;
         next_lines[l].rec := false;
@@ -502,12 +594,8 @@ ruleset a0: LineAction; a1: LineAction; refuse: boolean; expire: boolean do
 
     -- A stored packet that ended bad is already free
     for l: Line do
-      if lines[l].stored_pending & !lines[l].stored_good & lines[l].store_rec then
-        next_lines[l].stored_pending := false;
-        undefine next_lines[l].stored_good;
-        next_lines[l].store_rec := false;
-        undefine next_lines[l].store_seq;
-        undefine next_lines[l].store_end;
+      if lines[l].store[0].valid & lines[l].store[0].stored & !lines[l].store[0].good then
+        store_pop(next_lines[l]);
       end;
     end;
 
@@ -620,12 +708,8 @@ ruleset a0: LineAction; a1: LineAction; refuse: boolean; expire: boolean do
       case EV_STORED:
         s := e.seq;
         t := e.seq_end;
-        next_lines[e.line].stored_pending := false;
-        undefine next_lines[e.line].stored_good;
         next_lines[e.line].stored_busy := false;
-        next_lines[e.line].store_rec := false;
-        undefine next_lines[e.line].store_seq;
-        undefine next_lines[e.line].store_end;
+        store_pop(next_lines[e.line]);
         if t <= f.expected | (f.front & t <= f.front_end)
            | (f.held & f.held_start <= s & t <= f.held_end) then
           chain_push[0].link := false;
@@ -716,9 +800,12 @@ ruleset a0: LineAction; a1: LineAction; refuse: boolean; expire: boolean do
         end;
 
       case EV_LOST:
-        next_lost_pending := false;
+        -- The mark waits while a decision just ahead closed the gap for a time
         if f.gap != GAP_NONE & !f.in_flight & !f.front then
           declare_lost := true;
+          next_lost_pending := false;
+        elsif f.gap = GAP_NONE then
+          next_lost_pending := false;
         end;
       end;
 
@@ -824,9 +911,11 @@ ruleset a0: LineAction; a1: LineAction; refuse: boolean; expire: boolean do
     end;
     reply_valid := next_reply_valid;
 
-    -- Stage 0: route requests first, then line events, then the feed
+    -- Stage 0: route requests first, then line events, then the feed. A
+    -- waiting delivery holds stored pulses back until it has gone.
     picked := false;
-    if !feed_blocked() then
+    want_deliver := feed.front & !feed.in_flight & has_room(EV_DELIVER);
+    if !line_blocked() then
       for l: Line do
         if !picked & lines[l].route_pending then
           picked := true;
@@ -852,18 +941,20 @@ ruleset a0: LineAction; a1: LineAction; refuse: boolean; expire: boolean do
         end;
       end;
       for l: Line do
-        if !picked & lines[l].stored_pending & lines[l].stored_good
-           & !lines[l].stored_busy & lines[l].store_rec
-           & has_room(EV_STORED) then
+        if !picked & lines[l].store[0].valid & lines[l].store[0].stored
+           & lines[l].store[0].good & !lines[l].stored_busy
+           & has_room(EV_STORED) & !(DELIVER_HOLD & want_deliver) then
           picked := true;
           next_s1.valid := true;
           next_s1.kind := EV_STORED;
           next_s1.line := l;
-          next_s1.seq := lines[l].store_seq;
-          next_s1.seq_end := lines[l].store_end;
+          next_s1.seq := lines[l].store[0].seq;
+          next_s1.seq_end := lines[l].store[0].seq_end;
           next_lines[l].stored_busy := true;
         end;
       end;
+    end;
+    if !feed_blocked() then
       if !picked & lost_pending & !feed.in_flight & !feed.front
          & has_room(EV_LOST) then
         picked := true;
@@ -876,8 +967,7 @@ ruleset a0: LineAction; a1: LineAction; refuse: boolean; expire: boolean do
         next_s1.valid := true;
         next_s1.kind := EV_TIMER;
       end;
-      if !picked & feed.front & !feed.in_flight & chain_count = 0
-         & has_room(EV_DELIVER) then
+      if !picked & want_deliver & chain_count = 0 & chain_reserved() = 0 then
         picked := true;
         next_s1.valid := true;
         next_s1.kind := EV_DELIVER;
@@ -889,7 +979,7 @@ ruleset a0: LineAction; a1: LineAction; refuse: boolean; expire: boolean do
     s2 := s1;
     if s2.valid then s2.stale := false; end;
     if !same_state(next, feed) then
-      if s2.valid then s2.stale := true; end;
+      if s2.valid & !BYPASS then s2.stale := true; end;
       if s3.valid then s3.stale := true; end;
     end;
     s1 := next_s1;
@@ -967,9 +1057,9 @@ end;
 -- stutters, and that is reported as a deadlock.
 rule "exchange starts over"
   forall l: Line do
-    env[l].sent = PACKETS & env[l].phase = PH_IDLE & !env[l].storing
+    env[l].sent = PACKETS & env[l].phase = PH_IDLE & env[l].storing = 0
     & !lines[l].route_pending & !lines[l].rec & !lines[l].verdict_pending
-    & !lines[l].store_rec & !lines[l].stored_pending & !lines[l].answer_valid
+    & store_empty(l) & !lines[l].answer_valid
   end
   & !s1.valid & !s2.valid & !s3.valid & !alloc_valid & !reply_valid
   & chain_count = 0 & out_count = 0 & !out_busy & !lost_pending & !timer_due
@@ -978,15 +1068,7 @@ rule "exchange starts over"
 begin
   clear_state(feed);
   for l: Line do
-    undefine lines[l];
-    lines[l].route_pending := false;
-    lines[l].rec := false;
-    lines[l].verdict_pending := false;
-    lines[l].verdict_busy := false;
-    lines[l].store_rec := false;
-    lines[l].stored_pending := false;
-    lines[l].stored_busy := false;
-    lines[l].answer_valid := false;
+    clear_line(lines[l]);
     env[l].sent := 0;
   end;
   link_age := 2;
@@ -1007,8 +1089,11 @@ begin
   n := 0;
   for l: Line do
     n := n + env[l].reserved;
-    if lines[l].stored_pending & lines[l].stored_good & !lines[l].stored_busy then
-      n := n + 1;
+    for i: 0..STORE_RECS-1 do
+      if lines[l].store[i].valid & lines[l].store[i].stored & lines[l].store[i].good
+         & !(i = 0 & lines[l].stored_busy) then
+        n := n + 1;
+      end;
     end;
   end;
   return n;
@@ -1046,6 +1131,12 @@ invariant "strategy is never ahead of expected"
 
 cover "both lines ask for one range" lines[0].route_pending
   & lines[1].route_pending;
+-- Only late stored pulses leave a line with two store records
+cover "two store records on a line" !LATE_PULSES
+  | lines[0].store[1].valid | lines[1].store[1].valid;
+cover "stage 1 takes the entry from stage 3" s1.valid & s3.valid;
+cover "stored pulse held for a delivery" feed.front & !feed.in_flight
+  & exists l: Line do lines[l].store[0].valid & lines[l].store[0].stored end;
 cover "standby copy taken" feed.standby;
 cover "front chain of two packets" feed.front & feed.front_cells >= 2;
 cover "front and held chains at once" feed.front & feed.held;

@@ -101,8 +101,30 @@ for answers in 1 2; do
   run_one "$name" "$build_dir/$name.m" --deadlock-detection off || failed=1
 done
 
-# The feed decision pipeline, cycle by cycle, with its interlock
-run_one gft_feed_pipeline "$model_dir/gft_feed_pipeline.m" --pack-state off || failed=1
+# The feed decision pipeline, cycle by cycle, with its interlock and bypass,
+# in three configurations to keep each run under five minutes: stored pulses
+# late behind the line's next verdict, store refusals, and all five request
+# shapes.
+# Columns: LATE_PULSES SHAPES REFUSALS
+pipeline_configs=(
+  "late true 3 false"
+  "refusals false 3 true"
+  "shapes false 5 false"
+)
+for config in "${pipeline_configs[@]}"; do
+  read -r name late shapes refusals <<<"$config"
+  out="$build_dir/gft_feed_pipeline_$name.m"
+  sed -e "s/^  LATE_PULSES: .*;/  LATE_PULSES: $late;/" \
+      -e "s/^  SHAPES: .*;/  SHAPES: $shapes;/" \
+      -e "s/^  REFUSALS: .*;/  REFUSALS: $refusals;/" \
+      "$model_dir/gft_feed_pipeline.m" >"$out"
+  if [[ $(grep -cE '^  (LATE_PULSES: (true|false)|SHAPES: [0-9]+|REFUSALS: (true|false));' "$out") -ne 3 ]]; then
+    echo "FAIL: could not set the configuration of $out"
+    failed=1
+    continue
+  fi
+  run_one "gft_feed_pipeline_$name" "$out" --pack-state off || failed=1
+done
 
 if [[ $failed -ne 0 ]]; then
   echo "FAIL: one or more models"
