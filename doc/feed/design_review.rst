@@ -6,8 +6,9 @@ no part in it, working concrete cases through it in ordinary operation, at
 limits, errors and mode changes, and against its budgets. Rows FD-01 to FD-05
 are that review's findings. Rows RM-1 to RM-4 are counterexamples that the
 route and link model found in the rules as first written (see the feed
-handler's protocol models document), and rows DP-1 and DP-2 come from the
-decision-pipeline model. Rows FS-1 and FS-2 are faults of the plan that came
+handler's protocol models document), rows DP-1 and DP-2 come from the
+decision-pipeline model, and row DP-3 from the decision unit's event budget
+at the line rate. Rows FS-1 and FS-2 are faults of the plan that came
 up while the store and parser were designed. Top-level tests are in
 ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
 
@@ -135,3 +136,23 @@ up while the store and parser were designed. Top-level tests are in
      - high
      - Every stored pulse, good or bad, closes its line's record.
      - Decision-pipeline model; unit tests of the decision unit
+   * - DP-3
+     - One feed carries short packets on both lines at 25G with a skew of a
+       few cycles, so both copies of each range reach the decision unit.
+       The feed needs up to five decisions per packet time of 10.75 cycles,
+       but decisions on one feed were three cycles apart (3.6 per packet
+       time). A line's next verdict or stored pulse then came while the one
+       before it still waited in a single register, and replaced it. That
+       packet was neither linked nor freed, a message was skipped without a
+       gap marker and its cells were lost.
+     - high
+     - Each line keeps its verdicts in its two route records and its STORE
+       packets in four store records that take the stored pulses in order.
+       Stage 1 takes the entry that stage 3 writes into the stage 2
+       register, so decisions on one feed are two cycles apart (5.4 per
+       packet time), and stored pulses wait while a delivery waits for the
+       chain queue. The checker asserts that the store records never
+       overflow.
+     - Unit tests ``test_decide.test_line_rate_short_packets_25g``,
+       ``test_line_rate_short_packets_10g`` and
+       ``test_line_rate_damaged_cut_copy``; decision-pipeline model

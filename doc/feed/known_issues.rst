@@ -84,12 +84,22 @@ Features not built and weaknesses
      - A stored packet that fits neither chain is freed and found again only
        by a later packet or heartbeat. If it is the last packet of a feed and
        no heartbeat follows, the stream stops before it with no gap marker.
-   * - Route answer at its limit
-     - The worst-case route answer comes exactly 12 cycles after the request
-       (an earlier event of the feed, the other line's request for the same
-       feed first, then a store grant), which the parser's delay FIFO of 16
-       words holds with one word to spare. The parser and decision checkers
-       assert both limits.
+   * - Decision budget at the line rate
+     - One feed that carries every shortest packet on both lines at 25G
+       needs up to five decisions per packet time of 10.75 cycles, and gets
+       5.4 with decisions two cycles apart, a margin of about 8%. The depth
+       of four store records a line comes from the wait budget in the
+       decision unit's design, not from a proof. The checker asserts that
+       they never overflow, and the line-rate unit tests reach the case with
+       skews of -60 to 60 cycles, but other mixes (several feeds with chains
+       and timers at once) are only covered by the random tests.
+   * - Stored pulses held for a delivery
+     - While any feed has a front chain to deliver, the stored pulses of
+       every feed wait until the chain queue has drained and the delivery
+       has gone, about 12 cycles at most. This delays other feeds' stored
+       packets by that much. The hold rests on reasoning: the line-rate unit
+       tests also pass with it removed, so no test shows the delivery
+       starving without it.
    * - Heartbeats while learning
      - A heartbeat that arrives while a feed learns its ``expected`` is
        judged against the old value and can open a gap that the first good

@@ -10,7 +10,7 @@ and recovery" sections and writes the entry back. Results leave as route
 answers, cell requests, chain operations, output commands, retransmission
 requests and event pulses.
 
-The unit is split into the top level (pending events, line records, stage 0,
+The unit is split into the top level (pending events, line queues, stage 0,
 cell answers, host commands, output registers), the pipeline and feed table
 (``gft_feed_decide_pipe``), the microsecond tick and gap timers
 (``gft_feed_decide_timers``) and a small multi-push queue
@@ -29,7 +29,8 @@ Pipeline
    * - 0
      - Picks one pending event (below) and registers it.
    * - 1
-     - Reads the feed's table entry through an 8:1 mux and adds ``seq`` and
+     - Reads the feed's table entry through an 8:1 mux, or takes the entry
+       that stage 3 is writing for the same feed, and adds ``seq`` and
        ``count`` of a route request. Both results are registered.
    * - 2
      - Runs 29 compares, of the event's ``seq`` and end against the entry's
@@ -41,14 +42,21 @@ Pipeline
      - Applies the rules on those bits, writes the whole entry back and
        drives the results into their output registers and queues.
 
-No stage-3 result is bypassed into an earlier stage. Instead stage 0 does not
-pick an event for a feed that stage 1 or 2 still carries, because stage 1 of
-such an event would read the entry before the older event writes it. An event
-picked while its feed is in stage 3 is safe, since that write lands before
-the new event's stage 1. Two decisions on one feed are therefore at least
-three cycles apart, and decisions on different feeds follow each other every
-cycle. Feed events (host command, lost gap, timer, delivery) also wait while
-their feed is in stage 3, so that the same event is not picked twice.
+Stage 0 does not pick an event for a feed that stage 1 carries. An event
+picked while its feed is in stage 2 reaches stage 1 while the older event is
+in stage 3, and stage 1 then registers the entry that stage 3 is about to
+write (``next_state``) instead of the table's. This bypass ends in the stage 2
+register, so it adds one 2:1 mux behind the rules of stage 3 and nothing in
+front of the 64-bit compares. A bypass straight into the compares would not
+fit the cycle. The gap timer's zero flag is taken the same way when stage 3
+loads the timer of the feed in stage 1. Two decisions on one feed are
+therefore at least two cycles apart, and decisions on different feeds follow
+each other every cycle.
+
+A feed event (host command, lost gap, timer, delivery) also waits while a
+feed event of its feed is in stage 2 or 3, because its pending mark clears
+only at stage 3 and it would otherwise be picked twice. It may follow a line
+event of its feed two cycles behind, like any other event.
 
 Stage 0 serves route requests first, alternating between the lines when both
 wait, then CUT and heartbeat or session-end verdicts (line A first), then good
@@ -60,6 +68,14 @@ command, lost gap, timer, delivery. An event is picked only if
 the output queue (4 commands) and the chain queue (8 operations) have room
 for the most it can push, counting what the events already in stages 1 to 3
 may push.
+
+A delivery needs an idle chain queue, and every stored pulse pushes a LINK
+or FREE into it, so stored pulses wait while any feed has a front chain to
+deliver (nothing in flight and room in the output queue). Without this hold,
+stored pulses coming every five cycles or so on both lines would keep the
+chain queue busy, and the front chain would grow while its delivery was
+never picked. The delivery itself waits until no event in stages 1 to 3 may
+push a chain operation, so that stage 3 finds the queue still idle.
 
 .. list-table::
    :header-rows: 1
@@ -80,7 +96,8 @@ may push.
    * - Stored pulse
      - 0
      - 2
-     - good, and the line's store record is there
+     - good, at the head of its line's store records, and no delivery
+       waiting
    * - Host command
      - 0
      - 3
@@ -97,21 +114,24 @@ may push.
    * - Delivery
      - 1
      - 0
-     - front chain, nothing in flight, chain queue empty and no LINK on
-       ``decide_store_chain``
+     - front chain, nothing in flight, chain queue empty, no LINK on
+       ``decide_store_chain`` and no chain operation reserved by stages 1
+       to 3
 
 Stage 3 checks the condition of a feed event again on its own entry and does
-nothing if it no longer holds. A host command that finds a packet in flight
-stays pending.
+nothing if it no longer holds, because a line event two cycles ahead may have
+changed the entry after stage 0 looked at it. A host command that finds a
+packet in flight stays pending, and so does a lost mark whose gap is still
+there but closed for a time by a packet in flight or a front chain.
 
-Line records and answer time
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Line queues and answer time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each line keeps the record of its packet from the route decision to the
-verdict: feed, ``seq``, end, kind, route, and whether it was ignored (wrong
-session, disabled or ended feed). A STORE packet's record moves at its verdict
-to a store record that waits for the stored pulse. Verdicts of STORE and DROP
-packets, and stored pulses of bad packets, are taken outside the pipeline.
+verdict: feed, ``seq``, end, kind, route, whether it was ignored (wrong
+session, disabled or ended feed), and the verdict with its good bit once it
+has come. Verdicts of STORE and DROP packets, and stored pulses of bad
+packets, are taken outside the pipeline.
 
 A line holds two route records, oldest first. The parser holds a packet's
 last word until its verdict and a packet's payload until its route is known,
@@ -119,20 +139,81 @@ so the next packet's header can come before or with the verdict of the packet
 ahead. For example, two server answers sent back to back at 25G gave the
 route request of the second in the same cycle as the verdict of the first,
 which was being cut through. The request is picked first and its record goes
-behind the one still waiting for its verdict. A verdict always belongs to the
-older record, and a cell answer to the older record whose route is still open.
+behind the one still waiting for its verdict. A cell answer belongs to the
+older record whose route is still open, and a verdict to the older record
+that has no verdict yet. The head record leaves when its verdict is taken.
+
+A STORE packet's verdict also opens a store record at once, with the packet's
+feed and range. Each line keeps four store records in order. A stored pulse
+is written into the oldest record still waiting for one, which can be the
+record its verdict opens in the same cycle, and the head record leaves when
+its pulse is taken. So a verdict or stored pulse can come while the line's
+previous one still waits, and nothing is written over.
 
 A non-STORE answer leaves four cycles after stage 0 picks the request. A STORE
 decision registers its cell request at the end of stage 3, the store answers
 in the next cycle, and the route answer (STORE, or DROP if refused) is
-registered from it. In the worst case a request waits two cycles behind an
-earlier event of its feed and three more behind the other line's request for
-the same feed, and then goes to the store, so its answer leaves 12 cycles
-after the request, which is the parser's limit. The checker asserts it.
+registered from it, six cycles after the pick. A request waits at most one
+cycle behind a decision of its feed in stage 1 and two more behind the other
+line's request for the same feed, so its answer leaves at most 10 cycles
+after the request, two inside the parser's limit of 12. The checker asserts
+10.
 
-We rely on the frame gap for two orderings, and the checker asserts both: a
-line never has more than two route records, and a line's next verdict comes
-after its previous stored packet is placed.
+We rely on the frame gap for two limits, and the checker asserts both: a line
+never has more than two route records, and a STORE verdict never finds its
+line's four store records full. The next section gives the budget behind the
+second.
+
+Event rate and queue depth
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The shortest feed packet is a heartbeat frame of 66 bytes (68 with one empty
+message). With preamble and the average gap of 12 bytes it takes 86 bytes of
+the line, which is 10.75 cycles at 25G and 26.9 cycles at 10G. Gaps
+shortened by the deficit idle count bring two frames of one line about 10.4
+cycles apart at 25G, while the average stays at 10.75.
+
+The worst load is one feed that carries every packet on both lines, with
+short skew so that both copies of a range reach the unit. Each copy then
+needs at most two decisions: its route request, and either its verdict
+(CUT, heartbeat or session end) or its good stored pulse. On top of that the
+feed can need one delivery per packet time, since a delivery needs a front
+chain that covers ``expected`` and a new range comes only once a packet time.
+Timers, lost marks and host commands only come with loss or from the host.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure, one feed on both lines
+     - 25G
+     - 10G
+   * - Packet time of the shortest packet
+     - 10.75 cycles
+     - 26.9 cycles
+   * - Decisions needed per packet time, at most
+     - 5
+     - 5
+   * - Decisions the feed can get per packet time, one every two cycles
+     - 5.4
+     - 13.4
+
+With three cycles between decisions on one feed, the feed would get 3.6
+decisions per packet time at 25G, fewer than the four line events alone, and
+no depth of queue would hold.
+
+The store records set the depth. A record lives from its STORE verdict until
+its stored pulse's decision leaves stage 3. The pulse comes 1 to 5 cycles
+after the verdict, while the writer's last RAM word waits for its slot. It
+then waits at stage 0 behind at most both lines' route requests, a verdict
+and the other line's stored pulse (two cycles each) and one delivery, which
+holds it until the chain queue has drained its eight operations (about 12
+cycles), and takes three cycles in the pipeline: about 28 cycles in all. A
+line's verdicts come one per packet time but can come two within three
+cycles after a late route answer, so at most three records live at once,
+and four leave one for the pair. The longest wait needs all of these at once
+on one line. The line-rate unit tests (below) run these patterns with skews
+of -60 to 60 cycles and the checker's ``a_store_room`` on.
 
 Feed table
 ~~~~~~~~~~
@@ -275,68 +356,61 @@ Pipeline model
 
 The Murphi model ``model/gft_feed_pipeline.m`` follows the pipeline cycle by
 cycle with one rule firing per cycle. Its inputs each cycle are both lines
-(route request, verdict or stored pulse), a store refusal and a timer
-expiry. It holds the feed entry, both lines' pending events and records,
-stages 1 to 3, the cell request and answer, the chain queue with its port,
-the output queue and an output unit that takes commands in order, and the
-strategy's next expected message. It has one feed, sequence numbers 0 to 3,
-data packets of one or two messages (five shapes), two packets per line, two
-cells, one request try, and the stored pulse in the cycle after a STORE
-verdict.
+(route request or verdict), a stored pulse of each line, a store refusal and
+a timer expiry. It holds the feed entry, both lines' route records and store
+records (two a line), stages 1 to 3 with the bypass from stage 3 to stage 1,
+the cell request and answer, the chain queue with its port, the output queue
+and an output unit that takes commands in order, and the strategy's next
+expected message. It has one feed, sequence numbers 0 to 3, data packets of
+one or two messages, two packets per line, two cells and one request try.
+
+It runs in three configurations, because one with everything takes more
+than five minutes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Run
+     - Environment
+   * - ``late``
+     - A stored pulse comes in any cycle after its verdict, also after the
+       line's next verdict. Three request shapes, (0,1), (2,2) and (0,2),
+       and no store refusal.
+   * - ``refusals``
+     - A stored pulse comes in the cycle after its verdict. The same three
+       shapes, and the store may refuse any cell request.
+   * - ``shapes``
+     - A stored pulse comes in the cycle after its verdict. All five request
+       shapes (also (1,1) and (1,2)) and no store refusal.
 
 It checks:
 
 * ownership: every cell is in exactly one place (free, reserved for a line,
-  pending, in a stage, standby, front, held, queued FREE, being read);
-* data: a decision errors if the entry was written after its stage 1 read it;
+  in a store record, in a stage, standby, front, held, queued FREE, being
+  read);
+* data: a decision errors if the entry was written after its stage 1 read it
+  and the bypass did not give it the new entry;
 * order: every CUT, CHAIN and GAP starts at the strategy's next message, a
   chain starts at or below its delivery point, and a chain is read at least
   two cycles after its last LINK;
 * the table invariants of the checker, and that no message arrives unexpected
   (a verdict without an answered route, an answer nobody asked for, a cell
-  answer with no route waiting);
+  answer with no route waiting, a stored pulse without its verdict);
 * deadlock: once both lines have sent their packets and everything has
   drained, the model starts over, so any state that can no longer move is
   reported.
 
 It leaves out heartbeats, session ends, learning, host commands, a second
-feed, quotas other than a refusal input, and the route answer limit, which
-the checker and the testbench check instead.
+feed, quotas other than a refusal input, the route answer limit, a line's
+second route record, and the line rate itself. A line asks for its next
+route only after its previous verdict has been taken, and sends a verdict
+only while its store records have room, so the model shows that the queues
+keep order and ownership, while the depth they need at the line rate comes
+from the budget above and the checker. ``make model`` runs both
+configurations.
 
-The model is run from the repository root with::
-
-    mkdir -p build/model
-    rumur --threads 2 --colour off --pack-state off \
-        --output build/model/gft_feed_pipeline.c model/gft_feed_pipeline.m
-    cc -std=gnu11 -O2 -mcx16 -o build/model/gft_feed_pipeline \
-        build/model/gft_feed_pipeline.c -lpthread
-    build/model/gft_feed_pipeline
-
-With two threads it explores 1,364,233 states in 110 s and finds no error.
-Three constants at the top turn a decision off, and each then fails:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 46 30
-
-   * - Constant set false
-     - Failure
-     - Unit test
-   * - ``INTERLOCK``
-     - Both lines ask for one range in consecutive cycles and the second
-       decision reads the entry before the first writes it (after 153
-       states).
-     - ``test_interlock_offsets``
-   * - ``STANDBY_COVERS``
-     - A copy inside the range in flight that starts above ``expected``
-       becomes the standby, the cut copy ends bad, and the front chain starts
-       above ``expected`` (after 89,875 states).
-     - ``test_standby_must_cover_expected``
-   * - ``DELIVER_LINK_GUARD``
-     - None with one feed. The empty chain queue at stage 0 already spaces
-       the LINK and the read, so we keep the port check for LINKs queued
-       behind other feeds' operations.
-     - ``test_front_and_held_chains``
+MODEL_RESULTS
 
 Writing the model also found that a standby copy made the front chain at a bad
 verdict must join a held chain it reaches (``test_standby_joins_held``), and
@@ -426,3 +500,15 @@ readback.
      - A line's route request two cycles before, one cycle before and in the
        same cycle as the verdict of its cut packet, for the same and another
        feed.
+   * - ``test_line_rate_short_packets_25g``, ``test_line_rate_short_packets_10g``
+     - One feed on both lines at the line rate with frames back to back,
+       packets of one message of 0 to 40 bytes or of one to seven messages
+       of 40 bytes, line B -60 to 60 cycles behind line A. Each line's
+       parser is modelled: route request after the count beat, words one a
+       cycle behind the answer and the packet ahead, verdict with the last
+       word, stored pulse one to four cycles later. Every message comes out
+       once with no gap marker, and the store ends empty.
+   * - ``test_line_rate_damaged_cut_copy``
+     - The same at 25G, where line A's cut copy of a range ends bad with line
+       B's copy one cycle behind, and more of line A's copies end bad among
+       the short packets that follow.
