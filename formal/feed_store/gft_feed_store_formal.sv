@@ -15,7 +15,8 @@ module gft_feed_store_formal
     input gft_feed_alloc_req_t                      decide_store_alloc,
     input gft_feed_chain_t                          decide_store_chain,
     input gft_feed_read_t                           out_store_read,
-    input logic                                     out_store_ready
+    input logic                                     out_store_ready,
+    input logic                                     out_store_drop
 );
 
   localparam int unsigned CELL_W = $clog2(CELLS);
@@ -134,6 +135,7 @@ module gft_feed_store_formal
       .store_out_valid      (store_out_valid),
       .store_out_word       (store_out_word),
       .out_store_ready      (out_store_ready),
+      .out_store_drop       (out_store_drop),
       .store_regs_free_cells(store_regs_free_cells),
       .store_regs_feed_cells(store_regs_feed_cells)
   );

@@ -259,6 +259,7 @@ module gft_feed
       .store_out_valid      (store_out_valid),
       .store_out_word       (store_out_word),
       .out_store_ready      (out_store_ready),
+      .out_store_drop       (1'b0),
       .store_regs_free_cells(store_regs_free_cells),
       .store_regs_feed_cells(store_regs_feed_cells)
   );

@@ -26,6 +26,7 @@ module gft_feed_store
     output logic           store_out_valid,
     output gft_feed_word_t store_out_word,
     input  logic           out_store_ready,
+    input  logic           out_store_drop,
 
     output logic [GFT_FEED_COUNT_CELLS_W-1:0]                             store_regs_free_cells,
     output logic [        GFT_FEED_FEEDS-1:0][GFT_FEED_COUNT_CELLS_W-1:0] store_regs_feed_cells
@@ -180,6 +181,7 @@ module gft_feed_store
       .store_out_valid     (store_out_valid),
       .store_out_word      (store_out_word),
       .out_store_ready     (out_store_ready),
+      .out_store_drop      (out_store_drop),
       .walk_cell           (walk_cell),
       .walk_next           (walk_next),
       .descriptor_read     (descriptor_read),

@@ -2,7 +2,8 @@
 // each packet's descriptor length, reading one RAM word per granted slot into
 // a short buffer, and the output side sends the buffered words on 64 bits at a
 // time. The chain joins the free list when the last word of its tail packet
-// is taken.
+// is taken, or once the words still buffered are dropped when the output stops
+// the chain early.
 module gft_feed_store_reader
   import gft_feed_pkg::*;
 #(
@@ -19,6 +20,7 @@ module gft_feed_store_reader
     output logic           store_out_valid,
     output gft_feed_word_t store_out_word,
     input  logic           out_store_ready,
+    input  logic           out_store_drop,
 
     output logic [CELL_W-1:0] walk_cell,
     input  logic [CELL_W-1:0] walk_next,
@@ -81,7 +83,12 @@ module gft_feed_store_reader
   logic                             issue_chain_end;
   logic        [GFT_FEED_LEN_W-1:0] length_less_one;
 
-  assign store_out_read_ready = init_done && (walk_state == WALK_IDLE) && !closing_full;
+  // Drop of a stopped chain
+  logic                             drop_q;
+  logic                             drop_end;
+
+  assign store_out_read_ready = init_done && (walk_state == WALK_IDLE) && !closing_full
+      && !drop_q && !out_store_drop;
   assign accept = out_store_read.valid && store_out_read_ready;
 
   assign issue = ram_grant;
@@ -105,6 +112,8 @@ module gft_feed_store_reader
       walk_first <= 1'b0;
       walk_last_index <= '0;
       walk_last_lane <= '0;
+    end else if (out_store_drop) begin
+      walk_state <= WALK_IDLE;
     end else begin
       unique case (walk_state)
         WALK_IDLE: begin
@@ -148,9 +157,14 @@ module gft_feed_store_reader
     end
   end
 
-  // Chains whose last RAM word is read and whose words are not all out
+  // Chains whose last RAM word is read and whose words are not all out. A
+  // chain dropped part way is put here at the drop.
   chain_t closing_head;
+  logic   closing_push;
   logic   closing_pop;
+  logic   closing_empty;
+
+  assign closing_push = (issue && issue_chain_end) || (out_store_drop && walk_state != WALK_IDLE);
 
   gft_fifo #(
       .WIDTH($bits(chain_t)),
@@ -158,14 +172,13 @@ module gft_feed_store_reader
   ) u_closing (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (issue && issue_chain_end),
+      .push     (closing_push),
       .push_data(walk_chain),
       .full     (closing_full),
       .pop      (closing_pop),
       .pop_data (closing_head),
+      .empty    (closing_empty),
       /* verilator lint_off PINCONNECTEMPTY */
-      // A chain's last word pops the head entry, which is always there
-      .empty    (),
       .level    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
@@ -179,7 +192,7 @@ module gft_feed_store_reader
   buffer_t                       buffer_head;
   logic                          buffer_pop;
 
-  assign ram_request = (walk_state == WALK_WORDS) && ((buffer_level + ($clog2(
+  assign ram_request = (walk_state == WALK_WORDS) && !out_store_drop && ((buffer_level + ($clog2(
       BUFFER
   ) + 1)'(read_pending)) < ($clog2(
       BUFFER
@@ -227,11 +240,22 @@ module gft_feed_store_reader
   logic       out_last;
   logic       out_take;
 
-  assign store_out_valid = !buffer_empty;
+  assign store_out_valid = !buffer_empty && !drop_q && !out_store_drop;
   assign out_last = out_lane == buffer_head.info.last_index;
   assign out_take = store_out_valid && out_store_ready;
-  assign buffer_pop = out_take && out_last;
-  assign closing_pop = buffer_pop && buffer_head.info.chain_end;
+  assign buffer_pop = drop_q ? !buffer_empty : out_take && out_last;
+  assign drop_end = drop_q && buffer_empty && !read_pending;
+  assign closing_pop = (buffer_pop && buffer_head.info.chain_end) || (drop_end && !closing_empty);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= 1'b0;
+    end else if (out_store_drop) begin
+      drop_q <= 1'b1;
+    end else if (drop_end) begin
+      drop_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     store_out_word = '0;
@@ -244,6 +268,8 @@ module gft_feed_store_reader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      out_lane <= '0;
+    end else if (out_store_drop) begin
       out_lane <= '0;
     end else if (out_take) begin
       out_lane <= out_last ? '0 : out_lane + 1'b1;

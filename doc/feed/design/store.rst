@@ -149,6 +149,17 @@ descriptor length on its last. ``good`` is set on every word. When the last
 word of the chain has been taken, the chain (``head``, ``tail``, ``cells`` and
 ``feed`` of the request) joins the free list and leaves the feed's count.
 
+A pulse on ``out_store_drop`` stops the chain early. In that cycle the
+walker goes idle without asking for a RAM word and the output side offers
+nothing. A chain that the walker had not finished goes into the closing queue
+at once. The buffer is then emptied one RAM word a cycle, including the word
+of a read still in flight, and the chain joins the free list with its full
+``head``, ``tail`` and ``cells`` when its end-of-chain word is dropped, or
+when the buffer is empty and nothing is in flight. The cells already read
+were never freed, so the chain is still linked from ``head`` to ``tail`` and
+the counts fall by its whole ``cells``, as at a normal end. No read is taken
+while the drop lasts.
+
 With the output always ready, the reader sends one word a cycle as long as it
 gets a slot every four cycles, which slot 2 alone gives when the packets fill
 whole RAM words. A short last RAM word and the descriptor cycle of each packet
@@ -187,7 +198,8 @@ Verification
    * - ``a_grant_quota``, ``a_answer_once``, ``a_grant_exclusive``
      - the grant rule above, one answer per request one cycle later
    * - ``a_word_held``, ``a_read_request_held``, ``a_sop_first``
-     - valid and ready handshakes, and sop and eop order on each line
+     - valid and ready handshakes (a word offered may be withdrawn only by a
+       drop), and sop and eop order on each line
    * - ``a_slot_exclusive``, ``a_slot_requested``, ``a_write_owner``
      - one owner per RAM cycle, and only a writer writes
    * - ``a_read_written``
@@ -224,3 +236,6 @@ byte read with the bytes written. Every test ends with the store empty and all
    * - ``test_reset_mid_traffic``
      - three resets of one to three cycles under traffic, each followed by a
        request in the first cycle out of reset
+   * - ``test_drop_mid_chain``
+     - chains of up to ten packets stopped by a drop after a random packet
+       end, with the counts checked in every cycle until the chain is freed

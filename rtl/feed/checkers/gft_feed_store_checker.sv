@@ -26,6 +26,7 @@ module gft_feed_store_checker
     input logic                                     store_out_valid,
     input gft_feed_word_t                           store_out_word,
     input logic                                     out_store_ready,
+    input logic                                     out_store_drop,
 
     input logic [       COUNT_W-1:0]              available,
     input logic [GFT_FEED_FEEDS-1:0][COUNT_W-1:0] feed_cells,
@@ -143,9 +144,9 @@ module gft_feed_store_checker
 
   a_word_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      store_out_valid && !out_store_ready |=> store_out_valid && $stable(
+      store_out_valid && !out_store_ready |=> out_store_drop || (store_out_valid && $stable(
       store_out_word
-  ))
+  )))
   else $error("gft_feed_store: output word dropped or changed before it was taken");
 
   a_nothing_before_init :
@@ -484,6 +485,7 @@ bind gft_feed_store gft_feed_store_checker #(
     .store_out_valid     (store_out_valid),
     .store_out_word      (store_out_word),
     .out_store_ready     (out_store_ready),
+    .out_store_drop      (out_store_drop),
     .available           (store_regs_free_cells),
     .feed_cells          (store_regs_feed_cells),
     .free_count          (free_count),

@@ -47,6 +47,7 @@ module gft_feed_store_harness
     input  logic [       GFT_FEED_CELL_W-1:0] read_tail,
     input  logic [GFT_FEED_COUNT_CELLS_W-1:0] read_cells,
     output logic                              read_ready,
+    input  logic                              read_drop,
 
     output logic        out_valid,
     output logic        out_sop,
@@ -138,6 +139,7 @@ module gft_feed_store_harness
       .store_out_valid      (out_valid),
       .store_out_word       (out_word),
       .out_store_ready      (out_ready),
+      .out_store_drop       (read_drop),
       .store_regs_free_cells(free_cells),
       .store_regs_feed_cells(feed_cells)
   );

@@ -148,6 +148,7 @@ class StoreBench:
         self.outstanding = 2
         self.length_max = PAYLOAD_MAX
         self.reading = True
+        self.drop_rate = 0.0
         self.quota = [self.random.randint(60, 200) for _ in range(FEEDS)]
         self.reset_model()
 
@@ -166,8 +167,11 @@ class StoreBench:
         self.step_count = 0
         self.alloc_turn = 0
         self.read_driving = None
+        self.drop_next = None
+        self.dropping = []
         self.counts = {"granted": 0, "refused_quota": 0, "refused_full": 0, "refused_reserve": 0, "stored_good": 0,
-                       "stored_bad": 0, "words_read": 0, "chains_read": 0, "chains_freed": 0}
+                       "stored_bad": 0, "words_read": 0, "chains_read": 0, "chains_freed": 0,
+                       "chains_dropped": 0}
 
     def give_back(self, feed, cells):
         self.feed_cells[feed] -= cells
@@ -216,7 +220,7 @@ class StoreBench:
                      "parse_data", "alloc_valid", "alloc_line", "alloc_feed", "alloc_cells",
                      "alloc_covers", "chain_valid", "chain_op", "chain_feed", "chain_first",
                      "chain_last", "chain_cells", "read_valid", "read_feed", "read_head",
-                     "read_tail", "read_cells", "out_ready"):
+                     "read_tail", "read_cells", "read_drop", "out_ready"):
             getattr(dut, name).value = 0
 
     async def reset(self, cycles=3):
@@ -252,6 +256,13 @@ class StoreBench:
 
     def check_counts(self):
         dut = self.dut
+        # A dropped chain is freed once the store has emptied its read buffer
+        for chain, deadline in list(self.dropping):
+            if read(dut.free_cells) == self.available + chain.cells:
+                self.dropping.remove((chain, deadline))
+                self.release_chain(chain)
+            else:
+                assert self.step_count < deadline, f"dropped chain of {chain.cells} cells not freed"
         assert read(dut.free_cells) == self.available, \
             f"free cells {read(dut.free_cells)}, model {self.available} at step {self.step_count}"
         flat = read(dut.feed_cells_flat)
@@ -344,6 +355,18 @@ class StoreBench:
 
     def take_output(self):
         dut = self.dut
+        # A drop comes in the cycle after the last word taken, as the output
+        # unit gives it, and takes no word
+        dut.read_drop.value = 0
+        if self.drop_next is not None:
+            chain, self.drop_next = self.drop_next, None
+            dut.read_drop.value = 1
+            dut.out_ready.value = 0
+            assert all(end is None or end is chain for _, end in self.expected)
+            self.expected = []
+            self.dropping.append((chain, self.step_count + 12))
+            self.counts["chains_dropped"] += 1
+            return
         ready = self.random.random() < self.ready_rate
         dut.out_ready.value = int(ready)
         if not read(dut.out_valid) or not ready:
@@ -363,6 +386,8 @@ class StoreBench:
         self.counts["words_read"] += 1
         if end is not None:
             self.deferred.append(lambda chain=end: self.release_chain(chain))
+        elif word["eop"] and self.random.random() < self.drop_rate:
+            self.drop_next = next(end for _, end in self.expected if end is not None)
 
     def release_chain(self, chain):
         self.give_back(chain.feed, chain.cells)
@@ -372,7 +397,11 @@ class StoreBench:
 
     def drive_read(self):
         dut = self.dut
-        if self.read_driving is None and self.ready_chains and self.reading:
+        # With drops, a chain is asked for only once the one before is out,
+        # as the output unit does
+        idle = not self.expected and self.drop_next is None and not self.dropping
+        if self.read_driving is None and self.ready_chains and self.reading \
+                and (idle or self.drop_rate == 0.0):
             candidate = self.ready_chains[0]
             if candidate.links_pending == 0 and self.step_count >= candidate.last_link_step + 2:
                 self.read_driving = self.ready_chains.pop(0)
@@ -495,7 +524,8 @@ class StoreBench:
                 for feed in range(FEEDS):
                     self.close(feed)
             if not busy and not self.ops and not self.ready_chains and self.read_driving is None \
-                    and not self.expected and self.alloc_pending is None:
+                    and not self.expected and self.alloc_pending is None and not self.dropping \
+                    and self.drop_next is None:
                 break
             await self.step(traffic=False)
         for _ in range(4):
@@ -670,3 +700,10 @@ async def test_reset_mid_traffic(dut):
         await bench.reset(cycles=1 + round_)
     await bench.run(3000)
     await bench.drain()
+
+
+@watchdog(200000)
+async def test_drop_mid_chain(dut):
+    """The output stops chains after random packets: the rest is dropped and the whole chain freed."""
+    bench = await random_run(dut, 41, False, 30000, drop_rate=0.3, link_rate=0.9, chain_free_rate=0.0)
+    assert bench.counts["chains_dropped"] > 10, f"only {bench.counts['chains_dropped']} drops"
