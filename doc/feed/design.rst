@@ -172,6 +172,27 @@ and the output unit carries commands out strictly in the order given.
 ``cut_ready`` is high when no command is queued, no chain is being read and no
 live packet is expected or under way, so a live packet never waits.
 
+Flushes
+~~~~~~~
+
+``decide_out_flush`` pulses when a ``DISABLE``, ``SET_EXPECTED`` or ``LEARN``
+is applied, with the feed and the number of its CHAIN and GAP commands still
+in the decision unit's output queue (``queued``). Those commands and the
+feed's CHAIN and GAP commands in the output unit's own queue are stale. A stale
+GAP is dropped, and a stale CHAIN is read as a chain that stops before its
+first packet. A CHAIN of the feed being read stops at its next packet
+boundary. No CHAIN or GAP command runs in the cycle of a flush, so every
+command is either counted as queued or has run.
+
+The output unit answers with a pulse on ``out_decide_flush_done`` for the
+feed. It answers one cycle after the flush when no CHAIN of the feed is being
+read and none of its stale commands is new since the feed's previous flush.
+Otherwise the answer comes when the chain has stopped, or when the first new
+stale command runs, and ``out_decide_resume`` then carries the first message
+of the feed that the output did not deliver: the reach of the stopped chain
+(the highest end of the packets it delivered, at least its ``seq``) or the
+``seq`` of that command.
+
 Chain reads
 ~~~~~~~~~~~
 
@@ -179,6 +200,11 @@ Chain reads
 chain's packets on ``store_out_word`` (valid and ready), each from ``sop`` to
 ``eop`` by its descriptor length, with ``good`` set. After the last word of the
 packet whose last cell is ``tail`` it frees the chain.
+
+The output unit stops a chain early with a one-cycle pulse on
+``out_store_drop`` after the last word it takes. The store then withdraws the
+word it offers, drops what it has read ahead and frees the whole chain, from
+``head`` to ``tail``, within a few cycles. It takes no new read until then.
 
 Requests
 ~~~~~~~~
@@ -194,7 +220,9 @@ Host commands
 
 ``regs_decide_cmd`` is valid and ready. The decision unit takes a command
 within four cycles, shows it as ``command_pending`` in the feed's state, and
-applies it when nothing of the feed is in flight.
+applies it when nothing of the feed is in flight. A ``DISABLE``,
+``SET_EXPECTED`` or ``LEARN`` then flushes the output unit and stays pending
+until the output unit answers.
 
 .. include:: design/parse.rst
 

@@ -419,6 +419,16 @@ applied between packets, once nothing of the feed is being cut through.
      - The first good data packet sets ``expected`` to its sequence number.
        Stored packets are freed and the gap closed without a marker.
 
+``DISABLE``, ``SET_EXPECTED`` and ``LEARN`` also free the stored packets that
+the output has been given for the feed. A chain of them being read stops at
+the end of the packet being read, and the feed's chains and gap markers still
+waiting for the output are dropped. From then on the strategy gets only what
+had left the store, at most the 2 KiB output FIFO and that packet.
+``COMMAND_PENDING`` stays set until the output has stopped the chain or has
+reached the first of the feed's waiting chains and markers. After ``DISABLE``,
+``expected`` is the first message the output did not deliver, so a feed that
+is enabled again goes on from there.
+
 Host ports
 ----------
 

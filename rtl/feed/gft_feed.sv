@@ -107,6 +107,9 @@ module gft_feed
   gft_feed_out_cmd_t                                       decide_out_cmd;
   logic                                                    out_decide_cmd_ready;
   gft_feed_out_status_t                                    out_decide_status;
+  gft_feed_flush_t                                         decide_out_flush;
+  logic                 [                GFT_FEED_FEEDS-1:0] out_decide_flush_done;
+  gft_feed_resume_t                                        out_decide_resume;
   gft_feed_request_t                                       decide_request;
   logic                                                    request_decide_ready;
   gft_feed_host_cmd_t                                      regs_decide_cmd;
@@ -119,6 +122,7 @@ module gft_feed
   logic                                                    store_out_valid;
   gft_feed_word_t                                          store_out_word;
   logic                                                    out_store_ready;
+  logic                                                    out_store_drop;
   logic                  [GFT_FEED_COUNT_CELLS_W-1:0]      store_regs_free_cells;
   logic                  [GFT_FEED_FEEDS-1:0][GFT_FEED_COUNT_CELLS_W-1:0] store_regs_feed_cells;
 
@@ -234,6 +238,9 @@ module gft_feed
       .decide_out_cmd        (decide_out_cmd),
       .out_decide_cmd_ready  (out_decide_cmd_ready),
       .out_decide_status     (out_decide_status),
+      .decide_out_flush      (decide_out_flush),
+      .out_decide_flush_done (out_decide_flush_done),
+      .out_decide_resume     (out_decide_resume),
       .decide_request        (decide_request),
       .request_decide_ready  (request_decide_ready),
       .regs_decide_cmd       (regs_decide_cmd),
@@ -259,32 +266,36 @@ module gft_feed
       .store_out_valid      (store_out_valid),
       .store_out_word       (store_out_word),
       .out_store_ready      (out_store_ready),
-      .out_store_drop       (1'b0),
+      .out_store_drop       (out_store_drop),
       .store_regs_free_cells(store_regs_free_cells),
       .store_regs_feed_cells(store_regs_feed_cells)
   );
 
   // Message output
   gft_feed_out u_out (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .decide_out_cmd      (decide_out_cmd),
-      .out_decide_cmd_ready(out_decide_cmd_ready),
-      .out_decide_status   (out_decide_status),
-      .parse_out_valid     (parse_out_valid),
-      .parse_out_word      (parse_out_word),
-      .out_store_read      (out_store_read),
-      .store_out_read_ready(store_out_read_ready),
-      .store_out_valid     (store_out_valid),
-      .store_out_word      (store_out_word),
-      .out_store_ready     (out_store_ready),
-      .out_stg_tvalid      (feed_stg_tvalid),
-      .stg_out_tready      (stg_feed_tready),
-      .out_stg_tdata       (feed_stg_tdata),
-      .out_stg_tkeep       (feed_stg_tkeep),
-      .out_stg_tlast       (feed_stg_tlast),
-      .out_stg_tuser       (feed_stg_tuser),
-      .out_regs_events     (out_regs_events)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .decide_out_cmd       (decide_out_cmd),
+      .out_decide_cmd_ready (out_decide_cmd_ready),
+      .out_decide_status    (out_decide_status),
+      .decide_out_flush     (decide_out_flush),
+      .out_decide_flush_done(out_decide_flush_done),
+      .out_decide_resume    (out_decide_resume),
+      .parse_out_valid      (parse_out_valid),
+      .parse_out_word       (parse_out_word),
+      .out_store_read       (out_store_read),
+      .store_out_read_ready (store_out_read_ready),
+      .store_out_valid      (store_out_valid),
+      .store_out_word       (store_out_word),
+      .out_store_ready      (out_store_ready),
+      .out_store_drop       (out_store_drop),
+      .out_stg_tvalid       (feed_stg_tvalid),
+      .stg_out_tready       (stg_feed_tready),
+      .out_stg_tdata        (feed_stg_tdata),
+      .out_stg_tkeep        (feed_stg_tkeep),
+      .out_stg_tlast        (feed_stg_tlast),
+      .out_stg_tuser        (feed_stg_tuser),
+      .out_regs_events      (out_regs_events)
   );
 
   // Retransmission requests

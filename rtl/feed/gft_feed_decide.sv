@@ -29,6 +29,10 @@ module gft_feed_decide
     input  logic                 out_decide_cmd_ready,
     input  gft_feed_out_status_t out_decide_status,
 
+    output gft_feed_flush_t                       decide_out_flush,
+    input  logic             [GFT_FEED_FEEDS-1:0] out_decide_flush_done,
+    input  gft_feed_resume_t                      out_decide_resume,
+
     // Requests
     output gft_feed_request_t decide_request,
     input  logic              request_decide_ready,
@@ -59,6 +63,7 @@ module gft_feed_decide
 
   // Pending feed events
   logic                [      GFT_FEED_FEEDS-1:0]                     command_pending_q;
+  logic                [      GFT_FEED_FEEDS-1:0]                     command_flush_q;
   gft_feed_cmd_e       [      GFT_FEED_FEEDS-1:0]                     command_q;
   logic                [      GFT_FEED_FEEDS-1:0][GFT_FEED_SEQ_W-1:0] command_value_q;
   logic                [      GFT_FEED_FEEDS-1:0]                     lost_pending_q;
@@ -94,6 +99,7 @@ module gft_feed_decide
   logic                [    GFT_FEED_TIMER_W-1:0]                     timer_load_value;
   logic                                                               mismatch;
   gft_feed_events_t                                                   pipe_events;
+  logic                                                               host_flush;
 
   // Queues
   logic                                                               out_head_valid;
@@ -177,7 +183,8 @@ module gft_feed_decide
     logic waiting;
 
     assign waiting = !feed_table[feed].in_flight && !feed_table[feed].front.valid;
-    assign host_ready[feed] = command_pending_q[feed] && !feed_table[feed].in_flight && room_host;
+    assign host_ready[feed] = command_pending_q[feed] && !command_flush_q[feed]
+        && !feed_table[feed].in_flight && room_host;
     assign lost_ready[feed] = lost_pending_q[feed] && waiting && room_one_out;
     assign timer_ready[feed] = feed_table[feed].gap != GFT_FEED_GAP_NONE && timer_zero[feed]
         && waiting && room_one_out && request_free;
@@ -287,6 +294,10 @@ module gft_feed_decide
       .out_decide_status     (out_decide_status),
       .out_level             (out_level),
       .chain_idle            (chain_idle),
+      .decide_out_cmd        (decide_out_cmd),
+      .out_decide_cmd_ready  (out_decide_cmd_ready),
+      .host_flush            (host_flush),
+      .decide_out_flush      (decide_out_flush),
       .done_event            (done_event),
       .done_retry            (done_retry),
       .answer_valid          (answer_valid),
@@ -488,20 +499,38 @@ module gft_feed_decide
     assign command_take = regs_decide_cmd.valid && decide_regs_cmd_ready
         && regs_decide_cmd.feed == GFT_FEED_W'(feed) && regs_decide_cmd.cmd != GFT_FEED_CMD_NONE;
 
+    // A command that flushes the output stays pending until the output unit
+    // has stopped the feed's chain. A DISABLE then moves expected back to where
+    // the feed's stream stopped, through the pipeline as a command with no code.
+    logic resume_here;
+
+    assign resume_here = out_decide_resume.valid && out_decide_resume.feed == GFT_FEED_W'(feed)
+        && command_q[feed] == GFT_FEED_CMD_DISABLE;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         command_pending_q[feed] <= 1'b0;
+        command_flush_q[feed]   <= 1'b0;
         command_q[feed]         <= GFT_FEED_CMD_NONE;
       end else if (command_take) begin
         command_pending_q[feed] <= 1'b1;
         command_q[feed]         <= regs_decide_cmd.cmd;
       end else if (done_here && done_event.kind == DECIDE_EV_HOST && !done_retry) begin
-        command_pending_q[feed] <= 1'b0;
+        command_pending_q[feed] <= host_flush;
+        command_flush_q[feed]   <= host_flush;
+      end else if (command_flush_q[feed] && out_decide_flush_done[feed]) begin
+        command_pending_q[feed] <= resume_here;
+        command_flush_q[feed]   <= 1'b0;
+        if (resume_here) command_q[feed] <= GFT_FEED_CMD_NONE;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (command_take) command_value_q[feed] <= regs_decide_cmd.value;
+      if (command_take) begin
+        command_value_q[feed] <= regs_decide_cmd.value;
+      end else if (command_flush_q[feed] && out_decide_flush_done[feed] && resume_here) begin
+        command_value_q[feed] <= out_decide_resume.seq;
+      end
     end
 
     // A refusal that only keeps the reserve declares nothing, because the

@@ -30,6 +30,15 @@ module gft_feed_decide_pipe
     input logic                 [DECIDE_OUT_LEVEL_W-1:0] out_level,
     input logic                                          chain_idle,
 
+    // Output commands taken from the queue, and the flush of a host command.
+    // Only the op and feed of a taken command are counted.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gft_feed_out_cmd_t decide_out_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              out_decide_cmd_ready,
+    output logic              host_flush,
+    output gft_feed_flush_t   decide_out_flush,
+
     // Stage 3 results
     output decide_event_t                                         done_event,
     output logic                                                  done_retry,
@@ -187,6 +196,7 @@ module gft_feed_decide_pipe
   gft_feed_chain_t   chain_held;
   gft_feed_out_cmd_t out_main;
   gft_feed_out_cmd_t out_end;
+  gft_feed_flush_t   flush;
 
   function automatic gft_feed_chain_t chain_free(logic [GFT_FEED_W-1:0] feed, decide_chain_t chain);
     gft_feed_chain_t op;
@@ -255,6 +265,7 @@ module gft_feed_decide_pipe
     chain_held = '0;
     out_main = '0;
     out_end = '0;
+    flush = '0;
     request = '0;
     timer_load = 1'b0;
     timer_load_value = regs_decide_cfg.gap_wait;
@@ -548,6 +559,8 @@ module gft_feed_decide_pipe
                 next_state.ended   = 1'b0;
               end
               GFT_FEED_CMD_DISABLE, GFT_FEED_CMD_SET_EXPECTED, GFT_FEED_CMD_LEARN: begin
+                flush.valid = 1'b1;
+                flush.feed  = event_in.feed;
                 if (state.front.valid) chain_front = chain_free(event_in.feed, state.front);
                 if (state.held.valid) chain_held = chain_free(event_in.feed, state.held);
                 if (state.standby.valid) chain_standby = chain_free(event_in.feed, state.standby);
@@ -567,6 +580,11 @@ module gft_feed_decide_pipe
                 end else begin
                   next_state.learning = 1'b1;
                 end
+              end
+              // A disabled feed resumes where its stream stopped
+              GFT_FEED_CMD_NONE: begin
+                next_state.expected  = event_in.seq;
+                next_state.claim_end = event_in.seq;
               end
               default: ;
             endcase
@@ -638,6 +656,49 @@ module gft_feed_decide_pipe
         events.decide_gap_open = 1'b1;
         if (next_state.held.valid) next_state.gap_end = next_state.held_start;
       end
+    end
+  end
+
+  // CHAIN and GAP commands of each feed in the output queue, so that a flush
+  // can tell the output unit how many of them are stale
+  logic [GFT_FEED_FEEDS-1:0][DECIDE_OUT_LEVEL_W-1:0] stream_queued_q;
+  logic [GFT_FEED_FEEDS-1:0][DECIDE_OUT_LEVEL_W-1:0] stream_queued_d;
+
+  for (genvar feed = 0; feed < GFT_FEED_FEEDS; feed++) begin : g_queued
+    logic push_here;
+    logic pop_here;
+
+    assign push_here = out_main.valid && out_main.feed == GFT_FEED_W'(feed)
+        && (out_main.op == GFT_FEED_OUT_CHAIN || out_main.op == GFT_FEED_OUT_GAP);
+    assign pop_here = decide_out_cmd.valid && out_decide_cmd_ready
+        && decide_out_cmd.feed == GFT_FEED_W'(feed)
+        && (decide_out_cmd.op == GFT_FEED_OUT_CHAIN || decide_out_cmd.op == GFT_FEED_OUT_GAP);
+    assign stream_queued_d[feed] = stream_queued_q[feed] + DECIDE_OUT_LEVEL_W'(push_here)
+        - DECIDE_OUT_LEVEL_W'(pop_here);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stream_queued_q[feed] <= '0;
+      end else begin
+        stream_queued_q[feed] <= stream_queued_d[feed];
+      end
+    end
+  end
+
+  gft_feed_flush_t flush_counted;
+
+  assign host_flush = flush.valid;
+
+  always_comb begin
+    flush_counted        = flush;
+    flush_counted.queued = GFT_FEED_FLUSH_QUEUED_W'(stream_queued_d[flush.feed]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_out_flush <= '0;
+    end else begin
+      decide_out_flush <= flush_counted;
     end
   end
 

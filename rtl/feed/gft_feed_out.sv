@@ -15,6 +15,10 @@ module gft_feed_out
     output logic                 out_decide_cmd_ready,
     output gft_feed_out_status_t out_decide_status,
 
+    input  gft_feed_flush_t                       decide_out_flush,
+    output logic             [GFT_FEED_FEEDS-1:0] out_decide_flush_done,
+    output gft_feed_resume_t                      out_decide_resume,
+
     input logic           [GFT_FEED_LINES-1:0] parse_out_valid,
     input gft_feed_word_t [GFT_FEED_LINES-1:0] parse_out_word,
 
@@ -23,6 +27,7 @@ module gft_feed_out
     input  logic           store_out_valid,
     input  gft_feed_word_t store_out_word,
     output logic           out_store_ready,
+    output logic           out_store_drop,
 
     output logic                                    out_stg_tvalid,
     input  logic                                    stg_out_tready,
@@ -58,26 +63,30 @@ module gft_feed_out
   logic                                                  desc_pop;
 
   gft_feed_out_source u_source (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .decide_out_cmd      (decide_out_cmd),
-      .out_decide_cmd_ready(out_decide_cmd_ready),
-      .out_decide_status   (out_decide_status),
-      .parse_out_valid     (parse_out_valid),
-      .parse_out_word      (parse_out_word),
-      .out_store_read      (out_store_read),
-      .store_out_read_ready(store_out_read_ready),
-      .store_out_valid     (store_out_valid),
-      .store_out_word      (store_out_word),
-      .out_store_ready     (out_store_ready),
-      .fifo_push           (fifo_push),
-      .fifo_push_entry     (fifo_push_entry),
-      .fifo_full           (fifo_full),
-      .fifo_pop            (fifo_pop),
-      .fifo_level          (fifo_level),
-      .job_empty           (job_empty),
-      .job_head            (job_head),
-      .job_pop             (job_pop)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .decide_out_cmd       (decide_out_cmd),
+      .out_decide_cmd_ready (out_decide_cmd_ready),
+      .out_decide_status    (out_decide_status),
+      .decide_out_flush     (decide_out_flush),
+      .out_decide_flush_done(out_decide_flush_done),
+      .out_decide_resume    (out_decide_resume),
+      .parse_out_valid      (parse_out_valid),
+      .parse_out_word       (parse_out_word),
+      .out_store_read       (out_store_read),
+      .store_out_read_ready (store_out_read_ready),
+      .store_out_valid      (store_out_valid),
+      .store_out_word       (store_out_word),
+      .out_store_ready      (out_store_ready),
+      .out_store_drop       (out_store_drop),
+      .fifo_push            (fifo_push),
+      .fifo_push_entry      (fifo_push_entry),
+      .fifo_full            (fifo_full),
+      .fifo_pop             (fifo_pop),
+      .fifo_level           (fifo_level),
+      .job_empty            (job_empty),
+      .job_head             (job_head),
+      .job_pop              (job_pop)
   );
 
   gft_feed_out_fifo u_fifo (

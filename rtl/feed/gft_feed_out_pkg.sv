@@ -24,8 +24,10 @@ package gft_feed_out_pkg;
     logic [GFT_FEED_SEQ_W-1:0] count;
   } gft_feed_out_job_t;
 
-  // Elastic FIFO entry. job_last marks the last word of a CUT or CHAIN.
+  // Elastic FIFO entry. job_last marks the last word of a CUT or CHAIN, and
+  // job_close ends a stopped CHAIN with no word.
   typedef struct packed {
+    logic           job_close;
     logic           job_last;
     gft_feed_word_t word;
   } gft_feed_out_entry_t;

@@ -58,6 +58,7 @@ module gft_feed_out_split
   logic                                  end_good_q;
   logic                                  end_pop;
   logic                                  take;
+  logic                                  take_close;
   logic               [WORD_INDEX_W-1:0] word_index_q;
   logic               [WORD_INDEX_W-1:0] word_index;
   logic                                  item_full;
@@ -77,9 +78,12 @@ module gft_feed_out_split
   // A new packet enters the ring only once the walker has closed the one
   // before, so that ring words past a packet's end never belong to the packet
   // the walker and the stream master are still finishing.
-  assign take = job_packet && !fifo_empty && ring_count < OUT_STREAM_W'(OUT_RING_WORDS)
-      && !item_full && !(word.sop && end_valid_q);
-  assign fifo_pop = take;
+  assign take = job_packet && !fifo_empty && !fifo_head.job_close
+      && ring_count < OUT_STREAM_W'(OUT_RING_WORDS) && !item_full && !(word.sop && end_valid_q);
+
+  // A stopped chain ends on an entry that carries no word
+  assign take_close = job_packet && !fifo_empty && fifo_head.job_close;
+  assign fifo_pop = take || take_close;
 
   assign word_index = word.sop ? '0 : word_index_q;
 
@@ -173,7 +177,7 @@ module gft_feed_out_split
   end
 
   assign item_push = header_done || (job_marker && !item_full);
-  assign job_pop   = (take && fifo_head.job_last) || (job_marker && !item_full);
+  assign job_pop   = (take && fifo_head.job_last) || take_close || (job_marker && !item_full);
 
   gft_fifo #(
       .WIDTH($bits(gft_feed_out_item_t)),
@@ -214,7 +218,7 @@ module gft_feed_out_split
         word_index_q <= (word_index == '1) ? word_index : word_index + 1'b1;
       end
 
-      if (take && fifo_head.job_last) begin
+      if ((take && fifo_head.job_last) || take_close) begin
         job_started_q <= 1'b0;
       end else if (header_done && !header_short) begin
         job_started_q <= 1'b1;

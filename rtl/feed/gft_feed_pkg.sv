@@ -173,6 +173,23 @@ package gft_feed_pkg;
     logic [GFT_FEED_WORDS_W-1:0]       words;   // CUT: payload words to reserve
   } gft_feed_out_cmd_t;
 
+  // A host command stops the feed's chains in the output unit. queued counts
+  // the feed's CHAIN and GAP commands still waiting in the decision unit.
+  localparam int unsigned GFT_FEED_FLUSH_QUEUED_W = 3;
+
+  typedef struct packed {
+    logic                               valid;
+    logic [GFT_FEED_W-1:0]              feed;
+    logic [GFT_FEED_FLUSH_QUEUED_W-1:0] queued;
+  } gft_feed_flush_t;
+
+  // Where a flushed feed's stream stopped, the first message it did not send
+  typedef struct packed {
+    logic                      valid;
+    logic [GFT_FEED_W-1:0]     feed;
+    logic [GFT_FEED_SEQ_W-1:0] seq;
+  } gft_feed_resume_t;
+
   typedef struct packed {
     logic                             cut_ready;   // a CUT given now starts with no wait
     logic [GFT_FEED_FIFO_LEVEL_W-1:0] fifo_free;   // words free and not reserved

@@ -250,8 +250,17 @@ routes" and "Gaps and recovery", made exact as follows.
 * Host commands. One command per feed waits, ``decide_regs_cmd_ready`` is low
   while that feed's command waits, and a NONE command is taken and ignored.
   ENABLE sets ``enabled`` and clears ``ended`` and leaves the chains.
-  DISABLE, SET_EXPECTED and LEARN free all three chains and clear the gap and
-  ``heartbeat_end``. ``enabled`` is 0 after reset.
+  DISABLE, SET_EXPECTED and LEARN free all three chains, clear the gap and
+  ``heartbeat_end`` and flush the output unit. ``enabled`` is 0 after reset.
+* Flush. The pipeline counts, per feed, the CHAIN and GAP commands in the
+  output queue (pushed at stage 3, less those the output unit takes), and the
+  flush carries the count of the cycle it leaves in. The command stays pending, and is
+  not picked again, until ``out_decide_flush_done`` answers for its feed.
+  When a DISABLE is answered with ``out_decide_resume``, the command turns
+  into a host event with no code and the resume point as its value, and that
+  event sets ``expected`` and ``claim_end`` to it before the command clears.
+  We move ``expected`` back only after DISABLE, because the feed then takes no
+  packet until it is enabled again, and SET_EXPECTED and LEARN set their own.
 
 Chain operations and output commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -352,7 +361,9 @@ of a cell the unit does not own, and on a chain whose length differs from its
 cell count. It grants as the store does, keeping the reserve of 12 cells for
 a request with ``covers_expected`` set. The output model takes commands in order, reads chains through
 the store model's links and checks, per feed, that every CUT, CHAIN and GAP
-starts at the strategy's next message and that a chain has no hole. Directed
+starts at the strategy's next message and that a chain has no hole. On a
+flush it frees the feed's chains being read at once and the counted queued
+commands as it takes them, and answers after ``flush_delay`` cycles. Directed
 tests run one event at a time through the unit and through a rule model
 (``decide_model.py``) and compare route answers, cell requests with their
 ``covers_expected`` bit, output commands, requests, event counts and
@@ -426,3 +437,12 @@ readback.
      - A line's route request two cycles before, one cycle before and in the
        same cycle as the verdict of its cut packet, for the same and another
        feed.
+   * - ``test_host_command_flushes_output``
+     - SET_EXPECTED and DISABLE with three CHAIN commands of the feed waiting
+       in the output queue: the flush counts three, the command stays pending
+       until the output answers, the three chains are freed unread, and
+       DISABLE moves ``expected`` back to the first chain's ``seq``.
+   * - ``test_host_command_flushes_gap``
+     - A lost gap's GAP command and the CHAIN of the held chain behind it
+       wait in the output queue at SET_EXPECTED: the flush counts both and
+       neither reaches the strategy.

@@ -39,6 +39,13 @@ Ports
    * - ``out_decide_status``
      - out
      - ``cut_ready`` and ``fifo_free``, registered.
+   * - ``decide_out_flush``
+     - in
+     - Flush of a feed by a host command, with the count of its CHAIN and GAP
+       commands still queued in the decision unit.
+   * - ``out_decide_flush_done``, ``out_decide_resume``
+     - out
+     - Flush answer per feed, and where the feed's stream stopped, registered.
    * - ``parse_out_valid``, ``parse_out_word``
      - in
      - Live payload words of lines A and B, no backpressure.
@@ -48,6 +55,9 @@ Ports
    * - ``store_out_valid``, ``store_out_word``, ``out_store_ready``
      - in, in, out
      - Stored payload words, valid and ready.
+   * - ``out_store_drop``
+     - out
+     - The chain being read stops here, registered pulse.
    * - ``out_stg_*``
      - out
      - The message stream, AXI4-Stream master with ``gft_feed_user_t`` in
@@ -79,6 +89,31 @@ leave their job.
 ``out_decide_status`` is registered from the next-cycle values, so in cycle
 t + 1 it already counts every command taken and every word moved in cycle t.
 
+Flushes
+~~~~~~~
+
+A flush makes the feed's CHAIN and GAP commands stale: those in our command
+queue, which we count per feed as they are taken and run, and the ``queued``
+ones still in the decision unit, which come next. A stale GAP leaves no job. A
+stale CHAIN is asked for as usual and stopped before its first word. The
+chain being read, if it is the feed's and not stale itself, stops at its next
+packet boundary: after the ``eop`` of the packet it is in, or at once when it
+is between packets. Its last word then carries the end-of-job flag, or, when
+that word has already gone into the FIFO, a close entry with no data ends the
+job. A pulse on ``out_store_drop`` after the last word taken tells the store
+to free the rest. CHAIN and GAP commands (never a CUT) wait out the cycle of
+a flush, so each one is counted either as queued or as run.
+
+While a chain is read we keep its reach, the highest end ``S + C`` of the
+packets taken so far and at least the command's ``seq``. The end is formed
+from header words 1 and 2 as the splitter does, and compared a cycle later.
+The flush answer for the feed comes one cycle after the flush when there is
+nothing to wait for, the cycle after the stopped chain is over with its reach,
+or when the first stale command that is new since the feed's previous flush
+runs, with that command's ``seq``. For example, a chain from ``seq`` 1000 of
+packets [1000, 1007), [1006, 1013) and [1012, 1019), flushed while its second
+packet is read, delivers up to 1012 and answers 1013.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -100,9 +135,10 @@ Elastic FIFO
 ~~~~~~~~~~~~
 
 The FIFO holds 256 words. The 64 data bits sit in a ``gft_fifo`` built on
-the 1R1W RAM wrapper (two 128 x 64 macros), and the seven sideband bits
-(``sop``, ``eop``, ``last_lane``, ``good`` and the end-of-job flag) in a
-second ``gft_fifo`` of flops, pushed and popped together with the first. A word
+the 1R1W RAM wrapper (two 128 x 64 macros), and the eight sideband bits
+(``sop``, ``eop``, ``last_lane``, ``good``, the end-of-job flag and the close
+flag) in a second ``gft_fifo`` of flops, pushed and popped together with the
+first. A word
 pushed into an empty FIFO can be popped in the next cycle.
 
 Splitter
@@ -118,7 +154,8 @@ For a CHAIN the threshold of the next packet is max(T, S + C), which is the
 same as rising past every message delivered. The intake lets the first word of
 a packet into the ring only after the walker has closed the packet before it,
 so the ring never holds words of a later packet while an earlier one is still
-being walked.
+being walked. A close entry is popped without entering the ring and ends its
+job.
 
 The block walker follows the length fields through the ring, one block per
 cycle. It reads the two length bytes at its position (from one or two ring
@@ -279,6 +316,14 @@ sequence numbers that follow on within a packet.
    * - ``test_short_messages_back_up``
      - Messages of 0 to 5 bytes at full rate, then a long chain behind a
        stalled stream that fills the FIFO and holds the store.
+   * - ``test_flush_stops_chain``
+     - A feed flushed while its six-packet chain is read, with ``tready`` at
+       one in four: before the first word, at the end of the second packet
+       and inside the third, with CHAIN and GAP commands of the feed queued
+       in the unit and counted as queued in the decision unit. Then a flush
+       while another feed's chain is read, answered when the first new stale
+       command runs, one with only older stale commands and one with none.
+       The stream, the drops and the answers with their reach are checked.
 
 Results
 ~~~~~~~
@@ -290,9 +335,11 @@ Results
    * - Run
      - Result
    * - Unit tests on the simulator
-     - 12 of 12 pass.
+     - 13 of 13 pass.
    * - Unit tests under Verilator, from zero and from random state (seed 1)
-     - 24 of 24 pass, assertions on.
+     - 24 of 24 pass, assertions on. Not run again since the flush was
+       added, so ``test_flush_stops_chain`` and the flush logic are not in
+       this row or the coverage row below.
    * - Line and branch coverage of the unit's RTL (both Verilator runs)
      - 97.0 % of lines (65 of 67) and 98.1 % of branches (106 of 108). The
        misses are the state machines' ``default`` arms and two saturation
@@ -305,4 +352,6 @@ Results
    * - Full rate, 0 to 5-byte messages
      - FIFO level up to 151 words, every message delivered.
    * - Synthesis of the unit alone, ASAP7 slow corner, before layout
-     - Register-to-register slack 1.48 ns at 2.56 ns, 5,890 registers.
+     - Register-to-register slack 1.48 ns at 2.56 ns, 5,890 registers. Not
+       run again since the flush was added, which adds about 300 registers
+       (the reach, the header end and the per-feed counts).

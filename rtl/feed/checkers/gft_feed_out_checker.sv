@@ -12,6 +12,12 @@ module gft_feed_out_checker
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                      out_decide_cmd_ready,
     input gft_feed_out_status_t                      out_decide_status,
+    // The flush count and the resume point are checked by the tests
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gft_feed_flush_t                           decide_out_flush,
+    input logic                 [GFT_FEED_FEEDS-1:0] out_decide_flush_done,
+    input gft_feed_resume_t                          out_decide_resume,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                 [GFT_FEED_LINES-1:0] parse_out_valid,
     // Only the eop flag of a live word matters here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -63,6 +69,34 @@ module gft_feed_out_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       out_decide_status.fifo_free <= GFT_FEED_FIFO_LEVEL_W'(GFT_FEED_FIFO_WORDS))
   else $error("gft_feed_out: fifo_free %0d above the FIFO size", out_decide_status.fifo_free);
+
+  // One flush per feed waits for its answer, and every answer has its flush
+  logic [GFT_FEED_FEEDS-1:0] flush_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_open_q <= '0;
+    end else begin
+      for (int unsigned feed = 0; feed < GFT_FEED_FEEDS; feed++) begin
+        if (decide_out_flush.valid && decide_out_flush.feed == GFT_FEED_W'(feed)) begin
+          flush_open_q[feed] <= 1'b1;
+        end else if (out_decide_flush_done[feed]) begin
+          flush_open_q[feed] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_flush_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_out_flush.valid |-> !flush_open_q[decide_out_flush.feed])
+  else $error("gft_feed_out: second flush of feed %0d before its answer", decide_out_flush.feed);
+
+  a_flush_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_decide_flush_done & ~flush_open_q) == '0
+          && (!out_decide_resume.valid || out_decide_flush_done[out_decide_resume.feed]))
+  else $error("gft_feed_out: flush answer %b with no flush waiting", out_decide_flush_done);
 
   // Live words come only for a CUT taken in an earlier cycle, up to its eop
   logic [GFT_FEED_LINES-1:0] live_pending_q;
@@ -234,26 +268,29 @@ module gft_feed_out_checker
 endmodule
 
 bind gft_feed_out gft_feed_out_checker u_feed_out_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .decide_out_cmd      (decide_out_cmd),
-    .out_decide_cmd_ready(out_decide_cmd_ready),
-    .out_decide_status   (out_decide_status),
-    .parse_out_valid     (parse_out_valid),
-    .parse_out_word      (parse_out_word),
-    .out_store_read      (out_store_read),
-    .store_out_read_ready(store_out_read_ready),
-    .store_out_valid     (store_out_valid),
-    .out_store_ready     (out_store_ready),
-    .out_stg_tvalid      (out_stg_tvalid),
-    .stg_out_tready      (stg_out_tready),
-    .out_stg_tdata       (out_stg_tdata),
-    .out_stg_tkeep       (out_stg_tkeep),
-    .out_stg_tlast       (out_stg_tlast),
-    .out_stg_tuser       (out_stg_tuser),
-    .fifo_push           (fifo_push),
-    .fifo_full           (fifo_full),
-    .fifo_level          (fifo_level),
-    .ring_written        (ring_written),
-    .ring_free_base      (ring_free_base)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .decide_out_cmd       (decide_out_cmd),
+    .out_decide_cmd_ready (out_decide_cmd_ready),
+    .out_decide_status    (out_decide_status),
+    .decide_out_flush     (decide_out_flush),
+    .out_decide_flush_done(out_decide_flush_done),
+    .out_decide_resume    (out_decide_resume),
+    .parse_out_valid      (parse_out_valid),
+    .parse_out_word       (parse_out_word),
+    .out_store_read       (out_store_read),
+    .store_out_read_ready (store_out_read_ready),
+    .store_out_valid      (store_out_valid),
+    .out_store_ready      (out_store_ready),
+    .out_stg_tvalid       (out_stg_tvalid),
+    .stg_out_tready       (stg_out_tready),
+    .out_stg_tdata        (out_stg_tdata),
+    .out_stg_tkeep        (out_stg_tkeep),
+    .out_stg_tlast        (out_stg_tlast),
+    .out_stg_tuser        (out_stg_tuser),
+    .fifo_push            (fifo_push),
+    .fifo_full            (fifo_full),
+    .fifo_level           (fifo_level),
+    .ring_written         (ring_written),
+    .ring_free_base       (ring_free_base)
 );

@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge
 
 from decide_model import (ALLOC, ALLOC_REQ, CFG, CHAIN, CUT, DATA, DROP, END, EVENT_NAMES, EVENTS,
                           FEEDS, FREE, HOST_CMD, LINK, LINES, OUT_CHAIN, OUT_CMD, OUT_CUT, OUT_END,
-                          OUT_GAP, OUT_STATUS, REQUEST, ROUTE, ROUTE_REQ, STATE, STORE, STORED,
+                          OUT_FLUSH, OUT_GAP, OUT_RESUME, OUT_STATUS, REQUEST, ROUTE, ROUTE_REQ, STATE, STORE, STORED,
                           VERDICT, cells_for)
 
 CLOCK_PS = 2560
@@ -161,7 +161,15 @@ class Strategy:
 
 
 class Output:
-    """Output unit: takes commands in order, cuts live packets through and reads chains."""
+    """Output unit: takes commands in order, cuts live packets through and reads chains.
+
+    A flush stops the feed's chains being read and makes the next queued CHAIN
+    and GAP commands of the feed that the flush counts stale: a stale CHAIN is
+    freed unread. The flush is answered flush_delay cycles later, with where
+    the feed's stream stopped if a chain was stopped (its start, since this
+    model delivers a chain whole) or if a command is new since the last flush
+    (its sequence number, once it is taken).
+    """
 
     def __init__(self, bench):
         self.bench = bench
@@ -170,6 +178,12 @@ class Output:
         self.commands = []
         self.ready_chance = 1.0
         self.block_cut = False
+        self.stale = [0] * FEEDS
+        self.stale_chains = []
+        self.flushes = []
+        self.flush_delay = 2
+        self.done_due = []
+        self.resume_wait = [None] * FEEDS
 
     def cut_ready(self):
         return (not self.block_cut and not self.reads
@@ -181,6 +195,22 @@ class Output:
         if command["op"] == OUT_CUT:
             assert self.live[command["line"]] is None, "second CUT for a line"
             self.live[command["line"]] = command
+        elif command["op"] in (OUT_CHAIN, OUT_GAP) and self.stale[command["feed"]]:
+            feed = command["feed"]
+            self.stale[feed] -= 1
+            wait = self.resume_wait[feed]
+            if wait is not None:
+                if wait[1] == 0:
+                    self.resume_wait[feed] = None
+                    due = max(wait[0], bench.cycle + 1)
+                    self.done_due.append((due, feed, command["seq"]))
+                else:
+                    self.resume_wait[feed] = (wait[0], wait[1] - 1)
+            if command["op"] == OUT_CHAIN:
+                chain, _ = bench.store.packets(command["head"], command["tail"], command["cells"])
+                self.stale_chains.append(command)
+                for cell in chain:
+                    bench.store.release(cell)
         elif command["op"] == OUT_CHAIN:
             chain, packets = bench.store.packets(command["head"], command["tail"], command["cells"])
             assert all(packet.feed == command["feed"] for packet in packets), "chain of mixed feeds"
@@ -193,7 +223,7 @@ class Output:
             bench.strategy.deliver(command["feed"], command["seq"], reach, "CHAIN")
             for cell in chain:
                 bench.store.owner[cell] = "reading"
-            self.reads.append([3 + len(chain), chain])
+            self.reads.append([3 + len(chain), chain, command["feed"], command["seq"]])
         elif command["op"] == OUT_GAP:
             bench.strategy.gap(command["feed"], command["seq"], command["count"])
         elif command["op"] == OUT_END:
@@ -205,6 +235,36 @@ class Output:
         self.live[line] = None
         if good:
             self.bench.strategy.deliver(packet.feed, command["seq"], packet.end, "CUT")
+
+    def flush(self, feed, queued):
+        """Stop the feed's chains here at once and mark the commands still queued."""
+        due = self.bench.cycle + self.flush_delay
+        self.flushes.append((self.bench.cycle, feed, queued))
+        stopped = [read for read in self.reads if read[2] == feed]
+        for read in stopped:
+            self.reads.remove(read)
+            for cell in read[1]:
+                self.bench.store.release(cell)
+        if stopped:
+            self.done_due.append((due, feed, stopped[0][3]))
+            self.bench.strategy.next[feed] = stopped[0][3]
+        elif queued > self.stale[feed]:
+            self.resume_wait[feed] = (due, self.stale[feed])
+        else:
+            self.done_due.append((due, feed, None))
+        self.stale[feed] = queued
+
+    def done(self):
+        """Flush answers due in this cycle, one bit per feed, and the resume point of one."""
+        due = [item for item in self.done_due if item[0] <= self.bench.cycle]
+        resume = [item for item in due if item[2] is not None][:1]
+        due = [item for item in due if item[2] is None] + resume
+        for item in due:
+            self.done_due.remove(item)
+        bits = sum(1 << feed for _, feed, _ in due)
+        if resume:
+            return bits, OUT_RESUME.pack(valid=1, feed=resume[0][1], seq=resume[0][2])
+        return bits, 0
 
     def step(self):
         # Chains are read one after the other, and the store frees each after its read
@@ -239,6 +299,7 @@ class DecideBench:
         self.pending_stored = []
         self.host_queue = deque()
         self.host_driving = None
+        self.host_ready_before = False
         self.line_busy = [False] * LINES
         self.next_alloc = None
         self.alloc_answer = None
@@ -270,6 +331,8 @@ class DecideBench:
         dut.alloc.value = 0
         dut.out_ready.value = 0
         dut.out_status.value = OUT_STATUS.pack(cut_ready=1, fifo_free=FIFO_FREE)
+        dut.out_flush_done.value = 0
+        dut.out_resume.value = 0
         dut.request_ready.value = 0
         dut.host_cmd.value = 0
 
@@ -302,6 +365,11 @@ class DecideBench:
         if chain["valid"]:
             self.store.chain_op(chain)
 
+        # A flush counts the CHAIN commands still queued in this cycle
+        flush = OUT_FLUSH.unpack(read(dut.out_flush))
+        if flush["valid"]:
+            self.output.flush(flush["feed"], flush["queued"])
+
         command = OUT_CMD.unpack(read(dut.out_cmd))
         self.out_take = False
         # A CUT is always taken at once, as cut_ready promises
@@ -324,7 +392,9 @@ class DecideBench:
         for feed in range(FEEDS):
             self.mismatch[feed] += STATE.unpack(part(state, STATE, feed))["mismatch"]
 
-        if self.host_driving is not None and int(dut.host_cmd_ready.value):
+        # The command was taken at the last edge if its feed had no command
+        # pending before it, which is what the ready showed then
+        if self.host_driving is not None and self.host_ready_before:
             self.host_driving = None
 
     def drive(self):
@@ -350,11 +420,14 @@ class DecideBench:
         dut.out_ready.value = int(self.out_take)
         dut.out_status.value = OUT_STATUS.pack(cut_ready=int(self.output.cut_ready()),
                                                fifo_free=FIFO_FREE)
+        dut.out_flush_done.value, dut.out_resume.value = self.output.done()
         dut.request_ready.value = int(self.request_take)
         if self.host_driving is None and self.host_queue:
             self.host_driving = self.host_queue.popleft()
+        self.host_ready_before = False
         if self.host_driving is not None:
             feed, cmd, value = self.host_driving
+            self.host_ready_before = not self.state(feed)["command_pending"]
             dut.host_cmd.value = HOST_CMD.pack(valid=1, cmd=cmd, feed=feed, value=value)
         else:
             dut.host_cmd.value = 0

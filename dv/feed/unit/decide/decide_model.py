@@ -48,6 +48,8 @@ CHAIN = Layout(("valid", 1), ("op", 1), ("feed", 3), ("first_cell", 9), ("last_c
 OUT_CMD = Layout(("valid", 1), ("op", 2), ("line", 1), ("feed", 3), ("seq", 64), ("count", 64),
                  ("head", 9), ("tail", 9), ("cells", 10), ("words", 9))
 OUT_STATUS = Layout(("cut_ready", 1), ("fifo_free", 9))
+OUT_FLUSH = Layout(("valid", 1), ("feed", 3), ("queued", 3))
+OUT_RESUME = Layout(("valid", 1), ("feed", 3), ("seq", 64))
 REQUEST = Layout(("valid", 1), ("feed", 3), ("seq", 64), ("count", 16), ("attempt", 4))
 HOST_CMD = Layout(("valid", 1), ("cmd", 3), ("feed", 3), ("value", 64))
 STATE = Layout(("mismatch", 1), ("enabled", 1), ("ended", 1), ("learning", 1),

@@ -20,6 +20,9 @@ module gft_feed_decide_harness
     output logic [   $bits(gft_feed_out_cmd_t)-1:0] out_cmd,
     input  logic                                    out_ready,
     input  logic [$bits(gft_feed_out_status_t)-1:0] out_status,
+    output logic [     $bits(gft_feed_flush_t)-1:0] out_flush,
+    input  logic [              GFT_FEED_FEEDS-1:0] out_flush_done,
+    input  logic [    $bits(gft_feed_resume_t)-1:0] out_resume,
 
     output logic [$bits(gft_feed_request_t)-1:0] request,
     input  logic                                 request_ready,
@@ -36,6 +39,7 @@ module gft_feed_decide_harness
   gft_feed_alloc_req_t                      alloc_req_s;
   gft_feed_chain_t                          chain_s;
   gft_feed_out_cmd_t                        out_cmd_s;
+  gft_feed_flush_t                          out_flush_s;
   gft_feed_request_t                        request_s;
 
   gft_feed_decide u_decide (
@@ -53,6 +57,9 @@ module gft_feed_decide_harness
       .decide_out_cmd        (out_cmd_s),
       .out_decide_cmd_ready  (out_ready),
       .out_decide_status     (gft_feed_out_status_t'(out_status)),
+      .decide_out_flush      (out_flush_s),
+      .out_decide_flush_done (out_flush_done),
+      .out_decide_resume     (gft_feed_resume_t'(out_resume)),
       .decide_request        (request_s),
       .request_decide_ready  (request_ready),
       .regs_decide_cmd       (gft_feed_host_cmd_t'(host_cmd)),
@@ -67,6 +74,7 @@ module gft_feed_decide_harness
   assign alloc_req = alloc_req_s;
   assign chain     = chain_s;
   assign out_cmd   = out_cmd_s;
+  assign out_flush = out_flush_s;
   assign request   = request_s;
 
 endmodule

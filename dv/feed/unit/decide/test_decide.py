@@ -769,3 +769,87 @@ async def test_route_before_previous_verdict(dut):
     assert not bench.requests
     assert not bench.strategy.gaps[0] and not bench.strategy.gaps[5]
     bench.check_store_empty()
+
+
+@watchdog(60000)
+async def test_host_command_flushes_output(dut):
+    """SET_EXPECTED and DISABLE with three CHAIN commands of the feed queued flush them, and stay pending
+    until the output answers. DISABLE then moves expected back to where the stream stopped."""
+    bench, run = await start(dut)
+    for command, value in ((CMD_SET_EXPECTED, 100), (CMD_DISABLE, 0)):
+        await run.enable(0, 1)
+        bench.output.block_cut = True
+        bench.output.ready_chance = 0.0
+        for seq in (1, 4, 7):
+            assert await run.send(0, Packet(0, seq, 3)) == STORE
+        await bench.settle()
+        assert bench.state(0)["front"] == 0
+        assert bench.state(0)["expected"] == 10
+        taken = len(bench.output.commands)
+
+        # The answer waits for the output to reach the first of the stale chains
+        bench.output.flush_delay = 30
+        bench.output.flushes.clear()
+        bench.host(0, command, value)
+        while not bench.output.flushes:
+            await bench.cycles(1)
+        flush_cycle, feed, queued = bench.output.flushes[0]
+        assert (feed, queued) == (0, 3), f"flush of feed {feed} counts {queued} queued chains, not 3"
+        await bench.cycles(60)
+        assert len(bench.output.commands) == taken, "the output took a command while not ready"
+        assert bench.state(0)["command_pending"] == 1, "command applied before the output stopped"
+        bench.output.ready_chance = 1.0
+        await bench.cycles(40)
+        assert bench.state(0)["command_pending"] == 0, "command still pending after the flush answer"
+        assert len(bench.output.stale_chains) == 3, f"{len(bench.output.stale_chains)} chains freed unread"
+        bench.output.stale_chains.clear()
+        run.take(run.model.host(0, command, value))
+        if command == CMD_SET_EXPECTED:
+            bench.strategy.next[0] = 100
+            assert bench.state(0)["expected"] == 100
+        else:
+            # Nothing of the three chains reached the strategy
+            assert bench.state(0)["expected"] == 1
+            assert bench.state(0)["enabled"] == 0
+            run.model.feeds[0].expected = run.model.feeds[0].claim_end = 1
+            await run.host(0, CMD_ENABLE)
+        bench.output.block_cut = False
+        await bench.settle()
+        bench.check_store_empty()
+        start_seq = bench.strategy.next[0]
+        assert await run.send(0, Packet(0, start_seq, 3)) == CUT
+        await bench.settle()
+        run.compare()
+        assert bench.strategy.next[0] == start_seq + 3
+        bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_host_command_flushes_gap(dut):
+    """A lost gap's GAP command and the CHAIN of the held chain behind it both wait in the output queue
+    when SET_EXPECTED comes: the flush counts both, and neither reaches the strategy."""
+    bench, run = await start(dut, gap_wait=100, request_tries=0)
+    await run.enable(0, 1)
+    bench.output.block_cut = True
+    bench.output.ready_chance = 0.0
+    assert await run.send(0, Packet(0, 5, 3)) == STORE
+    assert bench.state(0)["gap"] == GAP_WAIT
+    await run.timers(0, [100])
+    assert bench.state(0)["expected"] == 8
+    assert not bench.output.commands
+
+    bench.output.flushes.clear()
+    await run.host(0, CMD_SET_EXPECTED, 50)
+    assert bench.output.flushes[0][1:] == (0, 2), f"flush {bench.output.flushes[0]}, expected 2 queued"
+    bench.strategy.next[0] = 50
+    bench.output.ready_chance = 1.0
+    bench.output.block_cut = False
+    await bench.settle()
+    assert bench.state(0)["command_pending"] == 0
+    assert not bench.strategy.gaps[0], f"gap markers {bench.strategy.gaps[0]} reached the strategy"
+    assert len(bench.output.stale_chains) == 1
+    bench.check_store_empty()
+    assert await run.send(0, Packet(0, 50, 2)) == CUT
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.next[0] == 52

@@ -20,6 +20,15 @@ module gft_feed_out_harness
     output logic                              status_cut_ready,
     output logic [ GFT_FEED_FIFO_LEVEL_W-1:0] status_fifo_free,
 
+    // Flush of a host command
+    input  logic                               flush_valid,
+    input  logic [             GFT_FEED_W-1:0] flush_feed,
+    input  logic [GFT_FEED_FLUSH_QUEUED_W-1:0] flush_queued,
+    output logic [         GFT_FEED_FEEDS-1:0] flush_done,
+    output logic                               resume_valid,
+    output logic [             GFT_FEED_W-1:0] resume_feed,
+    output logic [         GFT_FEED_SEQ_W-1:0] resume_seq,
+
     // Live words, one set of fields per line
     input logic [GFT_FEED_LINES-1:0]       live_valid,
     input logic [GFT_FEED_LINES-1:0]       live_sop,
@@ -42,6 +51,7 @@ module gft_feed_out_harness
     input  logic                              store_good,
     input  logic [                      63:0] store_data,
     output logic                              store_ready,
+    output logic                              store_drop,
 
     // Message stream
     output logic                          tvalid,
@@ -65,6 +75,8 @@ module gft_feed_out_harness
 
   gft_feed_out_cmd_t                         command;
   gft_feed_out_status_t                      status;
+  gft_feed_flush_t                           flush;
+  gft_feed_resume_t                          resume;
   gft_feed_word_t       [GFT_FEED_LINES-1:0] live_word;
   gft_feed_read_t                            read;
   gft_feed_word_t                            store_word;
@@ -87,6 +99,12 @@ module gft_feed_out_harness
     command.words = cmd_words;
   end
 
+  always_comb begin
+    flush.valid  = flush_valid;
+    flush.feed   = flush_feed;
+    flush.queued = flush_queued;
+  end
+
   for (genvar line = 0; line < GFT_FEED_LINES; line++) begin : g_line
     always_comb begin
       live_word[line].sop = live_sop[line];
@@ -105,6 +123,9 @@ module gft_feed_out_harness
     store_word.data = store_data;
   end
 
+  assign resume_valid = resume.valid;
+  assign resume_feed = resume.feed;
+  assign resume_seq = resume.seq;
   assign status_cut_ready = status.cut_ready;
   assign status_fifo_free = status.fifo_free;
   assign read_valid = read.valid;
@@ -124,25 +145,29 @@ module gft_feed_out_harness
   assign event_gap_marker = events.out_gap_marker;
 
   gft_feed_out u_out (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .decide_out_cmd      (command),
-      .out_decide_cmd_ready(cmd_ready),
-      .out_decide_status   (status),
-      .parse_out_valid     (live_valid),
-      .parse_out_word      (live_word),
-      .out_store_read      (read),
-      .store_out_read_ready(read_ready),
-      .store_out_valid     (store_valid),
-      .store_out_word      (store_word),
-      .out_store_ready     (store_ready),
-      .out_stg_tvalid      (tvalid),
-      .stg_out_tready      (tready),
-      .out_stg_tdata       (tdata),
-      .out_stg_tkeep       (tkeep),
-      .out_stg_tlast       (tlast),
-      .out_stg_tuser       (user),
-      .out_regs_events     (events)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .decide_out_cmd       (command),
+      .out_decide_cmd_ready (cmd_ready),
+      .out_decide_status    (status),
+      .decide_out_flush     (flush),
+      .out_decide_flush_done(flush_done),
+      .out_decide_resume    (resume),
+      .parse_out_valid      (live_valid),
+      .parse_out_word       (live_word),
+      .out_store_read       (read),
+      .store_out_read_ready (read_ready),
+      .store_out_valid      (store_valid),
+      .store_out_word       (store_word),
+      .out_store_ready      (store_ready),
+      .out_store_drop       (store_drop),
+      .out_stg_tvalid       (tvalid),
+      .stg_out_tready       (tready),
+      .out_stg_tdata        (tdata),
+      .out_stg_tkeep        (tkeep),
+      .out_stg_tlast        (tlast),
+      .out_stg_tuser        (user),
+      .out_regs_events      (events)
   );
 
 endmodule

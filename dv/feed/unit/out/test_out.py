@@ -51,6 +51,11 @@ class Bench:
         self.events = {"message": 0, "cancel": 0, "malformed": 0, "gap_marker": 0}
         self.fifo_level_max = 0
         self.next_head = 0
+        self.reading = None
+        self.flush_next = None
+        self.flushes = []
+        self.flush_done = []
+        self.drops = []
 
     def idle_inputs(self):
         dut = self.dut
@@ -58,7 +63,7 @@ class Bench:
                      "cmd_head", "cmd_tail", "cmd_cells", "cmd_words", "live_valid", "live_sop",
                      "live_eop", "live_last_lane", "live_good", "live_data", "read_ready",
                      "store_valid", "store_sop", "store_eop", "store_last_lane", "store_good",
-                     "store_data", "tready"):
+                     "store_data", "tready", "flush_valid", "flush_feed", "flush_queued"):
             getattr(dut, name).value = 0
 
     async def start(self):
@@ -89,6 +94,23 @@ class Bench:
         # Events of the last edge
         for name in self.events:
             self.events[name] += read(getattr(dut, f"event_{name}"))
+        done = read(dut.flush_done)
+        if done:
+            resume = (read(dut.resume_feed), read(dut.resume_seq)) if read(dut.resume_valid) else None
+            self.flush_done.append((self.cycle, done, resume))
+
+        # A flush counts the feed's CHAIN and GAP commands not yet taken, the
+        # one offered in this cycle included. The store stays idle in that cycle.
+        flush = self.flush_next
+        self.flush_next = None
+        dut.flush_valid.value = int(flush is not None)
+        if flush is not None:
+            queued = sum(1 for command in self.commands[self.next_command:]
+                         if isinstance(command, (Chain, Gap)) and command.feed == flush)
+            dut.flush_feed.value = flush
+            dut.flush_queued.value = queued
+            self.flushes.append((self.cycle, flush, queued, len(self.commands),
+                                 self.reading["taken"] if self.reading else None))
 
         # Stream
         tready = 1 if self.random.random() < self.tready else 0
@@ -138,8 +160,18 @@ class Bench:
         dut.live_last_lane.value = lanes
         dut.live_data.value = data
 
-        # Store: read requests, then words with backpressure
+        # Store: a drop ends the chain being read, then read requests and words
+        # with backpressure
         dut.read_ready.value = 0
+        dut.store_valid.value = 0
+        if read(dut.store_drop):
+            assert self.reading is not None, "drop with no chain being read"
+            self.drops.append((self.cycle, self.reading["command"], self.reading["taken"]))
+            self.store_words.clear()
+            self.reading = None
+            return
+        if flush is not None:
+            return
         if read(dut.read_valid) and self.random.random() >= self.read_idle:
             dut.read_ready.value = 1
             head = read(dut.read_head)
@@ -150,6 +182,8 @@ class Bench:
             assert read(dut.read_feed) == chain["feed"], "chain read with other feed"
             for data in chain["packets"]:
                 self.store_words.extend(to_words(data))
+            self.reading = {"command": chain["command"], "taken": 0}
+            chain["command"].accepted = self.cycle
         store_valid = 0
         if self.store_words and self.random.random() >= self.store_idle:
             store_valid = 1
@@ -161,6 +195,9 @@ class Bench:
             dut.store_data.value = value
             if read(dut.store_ready):
                 self.store_words.pop(0)
+                self.reading["taken"] += 1
+                if not self.store_words:
+                    self.reading = None
         dut.store_valid.value = store_valid
 
     def drive_command(self, command):
@@ -204,7 +241,7 @@ class Bench:
         elif isinstance(command, Chain):
             self.chains[command.head] = {"cells": sum(cells(data) for data in command.packets),
                                          "tail": command.tail, "feed": command.feed,
-                                         "packets": command.packets}
+                                         "packets": command.packets, "command": command}
 
     def busy(self):
         return (self.next_command < len(self.commands) or any(self.live) or self.chains
@@ -618,3 +655,172 @@ async def test_short_messages_back_up(dut):
     bench.add([Chain(7, seq, packets)])
     await bench.run()
     assert bench.fifo_level_max == FIFO_WORDS, f"FIFO level only reached {bench.fifo_level_max}"
+
+
+def after_flush(commands, flushed, feed, words_taken):
+    """The commands as the stream must show them after a flush of feed.
+
+    The feed's chains given before the flush and not read by then are left
+    out, and the chain being read keeps only the packets that had started.
+    The feed's GAP commands given before the flush are left out too, because
+    the tests give them behind a chain of the feed that is still being read.
+    """
+    result = []
+    for index, command in enumerate(commands):
+        if index < flushed and isinstance(command, Gap) and command.feed == feed:
+            continue
+        if index >= flushed or not isinstance(command, Chain) or command.feed != feed:
+            result.append(command)
+            continue
+        accepted = getattr(command, "accepted", None)
+        if accepted is None or accepted >= words_taken[0]:
+            continue
+        if command is words_taken[1]:
+            kept, total = [], 0
+            for data in command.packets:
+                if total >= words_taken[2]:
+                    break
+                kept.append(data)
+                total += words(data)
+            if kept:
+                result.append(Chain(command.feed, command.seq, kept))
+            continue
+        result.append(command)
+    return result
+
+
+def reach(chain, kept):
+    """The first message after the kept packets of a chain, as the splitter's threshold moves."""
+    threshold = chain.seq
+    for data in kept:
+        seq, count = int.from_bytes(data[10:18], "big"), int.from_bytes(data[18:20], "big")
+        threshold = max(threshold, seq + count)
+    return threshold
+
+
+async def flush_run(bench, commands, feed, when):
+    """Give the commands, flush feed once when() holds, and run until the stream is complete.
+
+    Returns the flush record (cycle, feed, queued, commands given, words
+    taken of the chain being read).
+    """
+    dut = bench.dut
+    bench.received.clear()
+    bench.commands, bench.next_command = [], 0
+    for name in bench.events:
+        bench.events[name] = 0
+    bench.flushes, bench.flush_done, bench.drops = [], [], []
+    bench.add(commands)
+    limit = bench.cycle + 60000
+    while not when():
+        await FallingEdge(dut.clk)
+        bench.step()
+        assert bench.cycle < limit, "flush point never reached"
+    bench.flush_next = feed
+    await FallingEdge(dut.clk)
+    bench.step()
+    return bench.flushes[0]
+
+
+async def flush_finish(bench, want):
+    quiet = 0
+    limit = bench.cycle + 60000
+    while quiet < 40:
+        await FallingEdge(bench.dut.clk)
+        bench.step()
+        assert bench.cycle < limit, "flush run did not finish"
+        done = not bench.busy() and len(bench.received) >= len(want.transfers)
+        quiet = quiet + 1 if done else 0
+    bench.check(want)
+    source = bench.dut.u_out.u_source
+    assert all(int(source.stale_q[feed].value) == 0 for feed in range(8)), "stale count left over"
+    assert all(int(source.resume_wait_q[feed].value) == 0 for feed in range(8)), "flush still waits"
+
+
+@watchdog(800000)
+async def test_flush_stops_chain(dut):
+    """A flush stops the chain being read at its next packet boundary, drops the feed's queued CHAIN
+    and GAP commands, and answers with where the feed's stream stopped."""
+    rng = random.Random(131)
+    bench = await start(dut, 131, tready=0.25)
+
+    # Flush points in words of the chain being read: before its first word, at
+    # the end of its second packet and inside its third
+    for case, point in enumerate(("start", "boundary", "inside")):
+        seq = 1000 * (case + 1)
+        packets = [fill_packet(rng, seq + 6 * index, 150, 200) for index in range(6)]
+        first = Chain(1, seq, packets)
+        boundary = sum(words(data) for data in packets[:2])
+        target = {"start": 0, "boundary": boundary, "inside": boundary + 7}[point]
+        commands = [first, Chain(1, seq + 40, [fill_packet(rng, seq + 40, 150, 200)]), Gap(2, seq, 5),
+                    Chain(3, seq, [fill_packet(rng, seq, 20, 60) for _ in range(2)]), Gap(1, seq + 46, 4),
+                    Chain(1, seq + 50, [fill_packet(rng, seq + 50, 150, 200)]),
+                    Chain(1, seq + 60, [fill_packet(rng, seq + 60, 150, 200)])]
+
+        def at_target():
+            return (bench.reading is not None and bench.reading["command"] is first
+                    and bench.reading["taken"] == target)
+
+        flush_cycle, _, queued, flushed, taken = await flush_run(bench, commands, 1, at_target)
+        assert taken == target
+        bench.add([Chain(1, seq + 80, [fill_packet(rng, seq + 80, 150, 200)]), Gap(1, seq + 90, 3)])
+        kept = after_flush(bench.commands, flushed, 1, (flush_cycle, first, target))
+        await flush_finish(bench, expected(kept))
+
+        # The stopped chain and every stale chain were dropped in the store,
+        # and the flush was answered once, after the last word of the feed was
+        # taken, with the first message the strategy did not get
+        stale = sum(1 for command in bench.commands[:flushed]
+                    if isinstance(command, Chain) and command.feed == 1 and command is not first)
+        dropped = [command for _, command, _ in bench.drops]
+        assert first in dropped, "the chain being read was not dropped"
+        assert len(dropped) == stale + 1, f"{len(dropped)} drops, expected {stale + 1}"
+        assert [bits for _, bits, _ in bench.flush_done] == [0b10], f"flush answers {bench.flush_done}"
+        done_cycle, _, resume = bench.flush_done[0]
+        first_drop = min(cycle for cycle, command, _ in bench.drops if command is first)
+        assert done_cycle <= first_drop + 2, "flush answered late"
+        stopped = [packet for packet in kept if packet is not first and isinstance(packet, Chain)
+                   and packet.feed == 1 and packet.seq == seq]
+        assert resume == (1, reach(first, stopped[0].packets if stopped else [])), \
+            f"resume {resume}, expected {reach(first, stopped[0].packets if stopped else [])}"
+        dut._log.info(f"flush at {point}: queued {queued}, {len(dropped)} chains dropped, "
+                      f"resume at {resume[1]}, {len(bench.received)} transfers")
+
+    # Nothing of the feed being read: the answer waits for the first command of
+    # the feed given since the last flush and carries its sequence number
+    other = Chain(3, 9000, [fill_packet(rng, 9000 + 8 * index, 150, 200) for index in range(4)])
+    waiting = [Gap(1, 5000, 2), Chain(1, 5002, [fill_packet(rng, 5002, 150, 200)])]
+
+    def other_reading():
+        return bench.reading is not None and bench.reading["command"] is other and bench.reading["taken"] > 20
+
+    flush_cycle, _, queued, flushed, _ = await flush_run(bench, [other] + waiting, 1, other_reading)
+    kept = [command for command in bench.commands if command not in waiting]
+    await flush_finish(bench, expected(kept))
+    assert [(bits, resume) for _, bits, resume in bench.flush_done] == [(0b10, (1, 5000))], \
+        f"flush answers {bench.flush_done}"
+    assert bench.flush_done[0][0] > flush_cycle + 20, "flush answered before the queued commands ran"
+    assert len(bench.drops) == 1, f"{len(bench.drops)} drops, expected 1"
+
+    # A second flush while only stale commands of the feed wait, and a third
+    # with nothing of the feed left: both are answered at once, without a position
+    other = Chain(3, 9100, [fill_packet(rng, 9100 + 8 * index, 150, 200) for index in range(4)])
+    later = Chain(3, 9200, [fill_packet(rng, 9200 + 8 * index, 150, 200) for index in range(4)])
+    waiting = [Chain(1, 6000, [fill_packet(rng, 6000, 150, 200)]),
+               Chain(1, 6010, [fill_packet(rng, 6010, 150, 200)])]
+    await flush_run(bench, [other, waiting[0], later, waiting[1]], 1, other_reading)
+    limit = bench.cycle + 60000
+    while not (bench.reading is not None and bench.reading["command"] is later):
+        await FallingEdge(dut.clk)
+        bench.step()
+        assert bench.cycle < limit, "second chain never read"
+    bench.flush_next = 1
+    await FallingEdge(dut.clk)
+    bench.step()
+    await flush_finish(bench, expected([other, later]))
+    answers = [(bits, resume) for _, bits, resume in bench.flush_done]
+    assert answers == [(0b10, (1, 6000)), (0b10, None)], f"flush answers {answers}"
+    assert len(bench.drops) == 2, f"{len(bench.drops)} drops, expected 2"
+    await flush_run(bench, [], 1, lambda: True)
+    await flush_finish(bench, expected([]))
+    assert [(bits, resume) for _, bits, resume in bench.flush_done] == [(0b10, None)]
