@@ -183,6 +183,14 @@ on the gap timers.
        read once ``COMMAND_PENDING`` has cleared, since ``BUSY`` clears when
        the command is taken and not when it is applied. A ``LEARN`` may land
        on the next due message, so its jump is accepted and not required.
+   * - ``test_chain_stop``
+     - ``DISABLE`` at 25G, ``SET_EXPECTED`` at 25G and ``LEARN`` at 10G while
+       the output reads a front chain of about 120 cells at one transfer in
+       four: at most the 2 KiB output FIFO and one packet of message bytes
+       after the command is taken, at most the FIFO after
+       ``COMMAND_PENDING`` clears, ``FEED_CELLS`` 0 within 2,000 cycles, and
+       the feed goes on from where its stream stopped or from the new
+       ``expected``.
    * - ``test_malformed``
      - A good packet on both lines whose last block runs past the payload,
        whose last block is missing, or with bytes after its last block: the
