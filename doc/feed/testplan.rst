@@ -91,7 +91,9 @@ feed's starting ``expected`` to the exchange's last one: each message once,
 in order and byte-exact, each gap marker starting at the next sequence
 number due, and a session-end marker exactly where the exchange ended the
 session. A host command that moves ``expected`` is noted with its cycle, and
-the walk accepts the jump once after it.
+the walk accepts the jump once after it. Where a test knows the cycle by
+which a ``LEARN`` was applied, the jump must land on the first good data
+packet of the feed whose first block reached the block after that cycle.
 
 A gap marker may only cover messages of which no good copy reached the block
 from either line or the server well before the marker (2,000 cycles unless a
@@ -174,7 +176,11 @@ on the gap timers.
    * - ``test_session``
      - Packets of another session dropped and counted, ``SESSION_MISMATCH``
        and its interrupt and clear. A session end gives its marker, and the
-       feed drops packets until it is enabled again.
+       feed drops packets until it is enabled again. A session end on line A
+       200 cycles after a packet held above a packet lost on both lines,
+       before ``GAP_WAIT`` ends: the lost messages are recovered or covered
+       by a gap marker, and the held messages are delivered, all before the
+       session-end marker.
    * - ``test_commands``
      - ``DISABLE`` and ``ENABLE``, ``SET_EXPECTED`` forward and back, and
        ``LEARN`` in mid-traffic: the stream jumps once where the command
@@ -191,6 +197,25 @@ on the gap timers.
        ``COMMAND_PENDING`` clears, ``FEED_CELLS`` 0 within 2,000 cycles, and
        the feed goes on from where its stream stopped or from the new
        ``expected``.
+   * - ``test_learn_stored``
+     - Feed 1 fills the output with ``tready`` low, then ``LEARN`` on idle
+       feed 0 (``FEED_STATE`` 0x5) and two packets of feed 0 above
+       ``expected`` on both lines, B 0, 45 and 90 cycles behind, and in a
+       last round B sending the second packet first. The output is full, so
+       the learned packet is stored. The stream must jump to the learned
+       packet's first message and deliver both packets once, with
+       ``FEED_EXPECTED`` past them.
+   * - ``test_command_chain``
+     - With ``tready`` low, 16 packets of 6 messages of 150 to 200 bytes on
+       line A fill the output and form a front chain of about 126 cells.
+       The strategy then takes one transfer in four cycles, and once 12
+       messages of the chain are out the host sends ``DISABLE``,
+       ``SET_EXPECTED`` 1,000 ahead or ``LEARN``, followed by new packets
+       above the chain except after ``DISABLE``. After the command no more
+       of the chain may come out than had left the store, the output FIFO
+       of 2 KiB and the packet being read, ``FEED_CELLS`` is 0 within 2,000
+       cycles, and the stream moves to the commanded or learned sequence
+       number.
    * - ``test_malformed``
      - A good packet on both lines whose last block runs past the payload,
        whose last block is missing, or with bytes after its last block: the
@@ -217,6 +242,15 @@ on the gap timers.
        the front chain above ``expected``, a copy above ``expected`` that ends
        good while the answer covering it is cut through and ends bad, and a
        cancelled cut-through copy followed by a stored copy of its range.
+   * - ``test_short_packets``
+     - One feed at the line rate on both lines, line B 0 to 60 cycles behind
+       or ahead of A and drawn again every 60 packets, so that the trailing
+       copy is often stored as the standby copy: packets of one message of
+       0 to 40 bytes, and packets of 1 to 7 messages of 40 bytes. Then A's
+       copy of every third packet with a bad UDP checksum and B's good copy
+       one block behind, each followed by packets of 4 and 1 messages on both
+       lines. Every message once, no gap marker, request or store refusal,
+       ``STORE_FREE`` back to 512, and no assertion.
    * - ``test_backpressure``
      - Random and fixed ``tready`` patterns with losses on A.
    * - ``test_targets``
