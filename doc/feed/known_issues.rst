@@ -24,6 +24,18 @@ Failing tests and surviving faults
    * - ``test_targets.test_latency_25g``
      - The same latency miss, measured over a mix of message sizes on all 8
        feeds.
+   * - ``test_command_chain.test_set_expected_25g``,
+       ``test_command_chain.test_set_expected_10g``
+     - 3,188 bytes of the old chain (message bytes and length fields) come
+       out where the test allows 3,185. The test counts from before its
+       ``FEED_STATE`` read and the three register writes of the command, and
+       during those about 60 cycles the strategy keeps reading, so the output
+       refills its FIFO from the store and reaches the next packet before the
+       command exists. Counted from after the ``FEED_STATE`` read, the same
+       rounds give 3,005 bytes (a copy of the test, run once), and
+       ``test_chain_stop`` sees at most 2,040 bytes once ``COMMAND_PENDING``
+       has cleared. The test's ``DISABLE`` and ``LEARN`` rounds, which read
+       nothing first, see 2,145 bytes.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -61,6 +73,11 @@ Targets and checks not met or not run
        not decide its step within 10 minutes with either solver, and PDR did
        not converge. The simulation assertions of the same properties run in
        every store test.
+   * - Output unit figures after the flush was added
+     - The output unit's Verilator runs, its line and branch coverage and
+       its synthesis alone (design document, Results) were not run again
+       after the flush logic and ``test_flush_stops_chain`` were added. Only
+       the simulator runs of make test were.
    * - Per-feed delivery proof
      - The proof that a feed's good delivered sequence numbers never go
        backwards or skip without a gap marker is not written. The top-level
@@ -120,6 +137,19 @@ Features not built and weaknesses
        request. If the server ignores every try, the gap marker covers a
        message that a line delivered, where the plan's random-run target
        asks for markers only where neither line nor the server delivered.
+   * - Stale chains behind another feed's chain
+     - After ``DISABLE``, ``SET_EXPECTED`` or ``LEARN`` the feed's chains
+       that still wait in the output's command queues are freed only when
+       the output reaches them. Behind another feed's chain that the
+       strategy reads slowly they keep their cells in ``FEED_CELLS`` and
+       count against the quota, and when nothing of the feed was being read
+       ``COMMAND_PENDING`` also stays set until then, because the first of
+       them tells where the feed's stream stopped.
+   * - Session end queued before a host command
+     - A session-end marker of the feed that waits in the output queue when
+       ``DISABLE``, ``SET_EXPECTED`` or ``LEARN`` is applied still reaches
+       the strategy after the command. Only chains and gap markers are
+       dropped.
    * - Session mismatch on a damaged packet
      - The session is compared at the header, before the packet's verdict.
        A copy whose session bytes were damaged on the line counts as a
