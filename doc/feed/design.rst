@@ -181,8 +181,8 @@ in the decision unit's output queue (``queued``). Those commands and the
 feed's CHAIN and GAP commands in the output unit's own queue are stale. A stale
 GAP is dropped, and a stale CHAIN is read as a chain that stops before its
 first packet. A CHAIN of the feed being read stops at its next packet
-boundary. No CHAIN or GAP command runs in the cycle of a flush, so every
-command is either counted as queued or has run.
+boundary. No command but a CUT runs in the cycle of a flush, so every CHAIN
+and GAP is either counted as queued or has run.
 
 The output unit answers with a pulse on ``out_decide_flush_done`` for the
 feed. It answers one cycle after the flush when no CHAIN of the feed is being

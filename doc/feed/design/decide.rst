@@ -84,7 +84,8 @@ may push.
    * - Host command
      - 0
      - 3
-     - nothing of the feed in flight
+     - nothing of the feed in flight and no flush of the feed waiting for its
+       answer
    * - Lost gap
      - 1
      - 0
