@@ -68,7 +68,8 @@ description:
 * a chain read names a whole held chain, stays unchanged until it is taken,
   and is asked for once; no LINK or FREE touches a chain whose read is
   waiting;
-* ``out_store_ready`` is free.
+* ``out_store_ready`` and ``out_store_drop`` are free, so a drop may come in
+  any cycle, reading or not.
 
 The store is reset once at the start and then runs its sweep. Feeds are
 limited to 0 and 1, which is the smallest case in which two per-feed counts
