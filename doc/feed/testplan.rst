@@ -238,10 +238,12 @@ on the gap timers.
      - One feed at the line rate on both lines, line B 0 to 60 cycles behind
        or ahead of A and drawn again every 60 packets, so that the trailing
        copy is often stored as the standby copy: packets of one message of
-       0 to 40 bytes, and packets of 1 to 7 messages of 40 bytes. Then A's
-       copy of every third packet with a bad UDP checksum and B's good copy
-       one block behind, each followed by packets of 4 and 1 messages on both
-       lines. Every message once, no gap marker, request or store refusal,
+       0 to 40 bytes, and packets of 1 to 7 messages of 40 bytes. Then 100
+       groups, each starting on an idle feed: A's copy of a packet with a
+       bad UDP checksum and B's good copy one block behind, followed on both
+       lines by packets of 4 and 1 messages of 40 bytes and 6 packets of one
+       message of 0 to 40 bytes. Every message once, every bad copy cut
+       through and cancelled, no gap marker, request or store refusal,
        ``STORE_FREE`` back to 512, and no assertion.
    * - ``test_backpressure``
      - Random and fixed ``tready`` patterns with losses on A.

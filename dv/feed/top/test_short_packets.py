@@ -8,7 +8,9 @@ from env.scenario import close_feeds, expect, finish, setup
 
 FEED = 0
 SEGMENT_PACKETS = 60
-GROUPS = 150
+GROUPS = 100
+GROUP_SHORT_PACKETS = 6
+GROUP_PAUSE = 150
 MOST_SKEW = 60
 BACK_TO_BACK = 1.3
 
@@ -47,12 +49,15 @@ async def run_short(dut, speed_25g, kind, seed):
 
 
 async def run_damaged(dut, speed_25g, seed):
-    """A's copy of every third packet has a bad UDP checksum and B's good copy is one block behind.
+    """A's copy of the first packet of every group has a bad UDP checksum, B's good copy one block behind.
 
-    Each bad copy is followed by a packet of 4 and a packet of 1 message on both lines, all of 40 bytes.
-    At 10G B trails by 3 cycles, so that its blocks come one strobe after A's.
+    The bad copy is followed on both lines by a packet of 4 and a packet of 1 message of 40 bytes and then
+    by 6 packets of one message of 0 to 40 bytes. Groups are apart by a pause in which the feed goes idle,
+    so that every bad copy is cut through. At 10G B trails by 3 cycles, so that its blocks come one
+    strobe after A's.
     """
     bench, board = await setup(dut, "short_damaged", speed_25g, seed=seed)
+    rng = random.Random(seed)
     exchange = bench.exchange
     publisher = bench.publisher
     publisher.load = BACK_TO_BACK
@@ -61,13 +66,17 @@ async def run_damaged(dut, speed_25g, seed):
         publisher.publish(exchange.packet(FEED, [40] * 2), fates=("udp", "good"))
         publisher.publish(exchange.packet(FEED, [40] * 4), fates=("good", "good"))
         publisher.publish(exchange.packet(FEED, [40] * 1), fates=("good", "good"))
+        for _ in range(GROUP_SHORT_PACKETS):
+            publisher.publish(exchange.packet(FEED, [rng.randint(0, 40)]), fates=("good", "good"))
+        publisher.wait(GROUP_PAUSE if speed_25g else 2 * GROUP_PAUSE)
     close_feeds(bench, feeds=[FEED])
     summary, counters = await finish(bench, board, feeds=[FEED])
     expect(bench, summary["gap_markers"] == 0, f"{summary['gap_markers']} gap markers")
     expect(bench, not bench.requests, f"{len(bench.requests)} requests")
-    expect(bench, counters["DECIDE_BAD_PACKET"] >= 1, "no bad copy was cut through")
+    expect(bench, counters["DECIDE_BAD_PACKET"] == GROUPS,
+           f"DECIDE_BAD_PACKET {counters['DECIDE_BAD_PACKET']}, {GROUPS} bad copies meant to be cut through")
     expect(bench, counters["DECIDE_NO_CELLS"] == 0, f"DECIDE_NO_CELLS {counters['DECIDE_NO_CELLS']}")
-    bench.record(bad=counters["DECIDE_BAD_PACKET"], standby_used=counters["DECIDE_STANDBY_USED"])
+    bench.record(standby_used=counters["DECIDE_STANDBY_USED"])
     bench.finish()
 
 

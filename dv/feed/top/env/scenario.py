@@ -2,7 +2,7 @@
 
 from . import regs
 from .scoreboard import Scoreboard
-from .tb import CYCLES_PER_US, FeedBench
+from .tb import CYCLES_PER_US, CheckError, FeedBench
 
 FAST_TICK = 8 * 40          # a 40-cycle "microsecond" for tests that wait on the gap timers
 
@@ -73,8 +73,12 @@ async def finish(bench, board, feeds=range(8), quiet=None, store_empty=True, all
     for feed in feeds:
         state, expected = await bench.feed_state(feed)
         summary["feed_state"][feed] = (hex(state), expected)
+    # A store that does not empty is reported with the stream's errors rather than in their place.
     if store_empty:
-        await bench.store_empty()
+        try:
+            await bench.store_empty()
+        except CheckError as error:
+            bench.error(str(error))
     if allow_refused_gaps and summary["gap_over_delivered"] and not dropped_good:
         bench.error(f"{summary['gap_over_delivered']} gapped messages came good, and the store neither refused "
                     f"nor freed a good copy")
