@@ -8,8 +8,8 @@ from top.env.frames import MacReceiver
 
 from . import exchange as ex
 from . import mold, regs
-from .line import LineDriver, LineMonitor
-from .model import StreamAssembler
+from .line import LineDriver, LineMonitor, Sent
+from .model import StreamAssembler, learned_seq
 from .scoreboard import Scoreboard
 from .stream import KIND_GAP, KIND_MESSAGE, StreamMonitor, Transfer
 
@@ -275,6 +275,38 @@ def check_request_parse():
         failures.append("exchange frame checksums differ from scapy's")
     if mold.parse_mold(bytes(parsed[UDP].payload)) != (packet.session, packet.seq, 3, packet.messages):
         failures.append("MoldUDP64 payload does not parse back")
+
+    # A spoiled UDP checksum is wrong and not zero, and leaves the IPv4 header good
+    for vlan in (None, 5):
+        exchange.vlan = vlan
+        spoiled = mold.dissect(exchange.frame(packet, 0, bad_udp_checksum=True))
+        check = spoiled[IP].copy()
+        del check.chksum
+        del check[UDP].chksum
+        rebuilt = IP(raw(check))
+        if rebuilt.chksum != spoiled[IP].chksum or spoiled[UDP].chksum in (0, rebuilt[UDP].chksum):
+            failures.append(f"spoiled UDP checksum {spoiled[UDP].chksum:#06x} with VLAN {vlan}")
+    return failures
+
+
+def check_learned():
+    """The learned sequence number is the first good data copy to arrive after the command."""
+    failures = []
+    exchange = ex.Exchange(random.Random(4))
+    packets = [exchange.packet(0, [20]) for _ in range(4)]
+    heartbeat = exchange.heartbeat(0)
+
+    def sent(line, packet, first_block, fate="good"):
+        record = Sent(line, b"", packet, fate=fate, end_cycle=first_block + 10)
+        record.block_cycles.append(first_block)
+        return record
+
+    records = [sent(0, packets[0], 90), sent(0, heartbeat, 105), sent(1, packets[1], 110, fate="fcs"),
+               sent(0, packets[3], 130), sent(1, packets[2], 120), sent(0, exchange.packet(1, [20]), 101)]
+    for applied, wanted in ((80, packets[0].seq), (100, packets[2].seq), (125, packets[3].seq), (200, None)):
+        found = learned_seq(records, 0, applied)
+        if found != wanted:
+            failures.append(f"LEARN applied by cycle {applied}: learned {found}, {wanted} wanted")
     return failures
 
 
@@ -304,6 +336,7 @@ def main():
         failures += [f"{'25G' if speed_25g else '10G'}: {text}" for text in found]
     failures += check_request_parse()
     failures += check_assembler()
+    failures += check_learned()
     failures += check_scoreboard(rng)
     for text in failures:
         print("FAIL", text)
