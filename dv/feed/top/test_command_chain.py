@@ -55,18 +55,19 @@ async def run_command(dut, speed_25g, kind):
     wanted = cut * CHAIN_MESSAGES + READ_AFTER_COMMAND
     await bench.until(lambda: len(feed_messages(board, 0)) >= wanted, 200000, "chain messages out")
 
-    # The command
-    issued = bench.cycle
+    # The command. The leftover is counted from the write of CMD, since nothing earlier can stop the chain.
     old_end = exchange.feeds[FEED].next_seq
-    if kind == "disable":
-        await bench.command(FEED, regs.CMD_DISABLE)
-    elif kind == "set_expected":
+    code = {"disable": regs.CMD_DISABLE, "set_expected": regs.CMD_SET_EXPECTED, "learn": regs.CMD_LEARN}[kind]
+    if kind == "set_expected":
         _, expected = await bench.feed_state(FEED)
         target = expected + LEAP
+        await bench.write(regs.CMD_VALUE_LO, target & 0xFFFFFFFF)
+        await bench.write(regs.CMD_VALUE_HI, target >> 32)
+    issued = bench.cycle
+    if kind == "set_expected":
         board.jump(FEED, target)
-        await bench.command(FEED, regs.CMD_SET_EXPECTED, target)
-    else:
-        await bench.command(FEED, regs.CMD_LEARN)
+    await bench.write(regs.CMD, code | FEED << regs.CMD_FEED_SHIFT)
+    await bench.poll(regs.CMD_STATUS, regs.CMD_STATUS_BUSY, 0, limit=20000)
     state = await bench.poll(regs.feed_register("STATE", FEED), regs.STATE_COMMAND_PENDING, 0)
     applied = bench.cycle
     bench.record(state_after_command=hex(state), command_cycles=applied - issued)
