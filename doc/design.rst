@@ -125,6 +125,16 @@ frame behind an error block at 25G started in lane 4 of the third block after
 it, where lane 0 was already allowed. Orders, retransmissions and pure ACKs
 fix their lane at the grant as before.
 
+Once ready, a host frame stays ready until its start block is loaded or the
+frame is stopped. The block builder can take a frame of up to three words
+whole before that load, for example at 10G while the start block waits for a
+request, and the slow path offers the words of a longer frame without a gap,
+so the fetch register running empty never holds the start back. A
+retransmission is ready once its first pool lines are in. It cannot lose them
+before its start, because its first payload chunk lies in block 7 or later,
+beyond the four pre-blocks of the FIFO. The frame builder checker asserts that
+no frame loses its ready state before its start block is loaded.
+
 The MAC counts the blocks of the frame on the wire. Pre-block 191, the 192nd
 counting the start, must be the frame's last. If it is not, the MAC loads an
 error block instead, ends the frame and counts ``mac_tx_oversize``. The frame
@@ -194,9 +204,16 @@ inputs. The registers are a cycle old, and we correct for what that misses:
 * Right after an activation the rooms still hold the old session's values,
   so an arm in the cycle after its session's activation is refused
   ``SESSION``, as one in the activation cycle already was.
-* A release that the pool applied in cycle t-1 is added back to the quota
-  room in the same way. ACKs, and the cells that the reclaimer returns on
-  them, show a cycle later, which only refuses early.
+* The cells of an abort count as free from the cycle after it. The arm
+  registers the release, so the pool applies it in that cycle and shows it in
+  its counts a cycle later, and the quota room a cycle after that. An arm in
+  either of the two cycles after an abort therefore adds the released cells
+  to the quota room when the session matches, and an arm in the first of them
+  adds them to the pool's free and ready counts as well. The release, its
+  session and its count come from registers, so the arm path gains no depth.
+  No order is undecided in the cycle after an abort, so two releases never
+  overlap. ACKs, and the cells that the reclaimer returns on them, show a
+  cycle later, which only refuses early.
 
 The window and MSS compares wait for cycle t+1. When the transmit TCP unit is
 laid out on its own, the session index comes from an input port that has
@@ -211,8 +228,12 @@ only picks one of them at the output register and the matching next
 scrambler, MAC and gap state. The FIFO head has nothing to send while the
 bypass shows a start, which the MAC and frame builder checkers assert. The
 unit tests ``window_for_one_message_after_commit``,
-``quota_arm_next_to_reservation`` and ``quota_arm_after_commit`` in
-``dv/unit/tcp_tx`` cover the corrections.
+``quota_arm_next_to_reservation``, ``quota_arm_after_commit``,
+``quota_arm_after_abort``, ``quota_arm_two_after_abort`` and
+``pool_arm_after_abort`` in ``dv/unit/tcp_tx`` cover the corrections, and the
+checker of the transmit TCP unit asserts that every ``POOL`` and ``QUOTA``
+refusal holds against the pool's own counts with an abort's cells counted
+free (``a_pool_refusal_counts_abort``, ``a_quota_refusal_counts_abort``).
 
 Late words
 ~~~~~~~~~~
@@ -235,6 +256,30 @@ byte is marked with every field of the template, because the compensation
 value is complete only once all late words are in. That is what lets the
 compensation field sit ahead of a late field, for example ahead of a field that
 ends on the last message byte.
+
+Templates
+~~~~~~~~~
+
+The template store (``gft_tx_template``) keeps the message lines of all 16
+templates in one RAM, and per template a staged descriptor, the live
+descriptor that the frame builder reads and the summary that the arm reads
+(valid, length, lanes and payload sum). A commit copies the staged descriptor
+to the live one and sums the lines, so the sum and the live descriptor always
+belong to the same commit. A line write goes straight into the RAM, where the
+orders read it, so it makes the template invalid until the next commit.
+
+A register command for a template waits while an accepted order of it has not
+read it yet. The arm sees the summary a cycle before its order reaches the
+frame builder, though, so a command taken in the cycle of an arm would slip in
+under that order. A line write or commit of a valid template therefore first
+clears the valid bit and acts a cycle later at the earliest. By then an arm
+that saw the template valid is accepted and holds the command off until its
+frame has read the old content. An invalidate changes no content and acts at
+once. The unit tests ``test_line_write_beside_order`` and
+``test_commit_beside_order`` in ``dv/unit/tx_frame`` cover both cases, and the
+template checker asserts that no line is written and no live descriptor
+changes while the template is valid or in use (``a_line_write_idle``,
+``a_desc_idle``).
 
 Order frames and speculation
 ----------------------------
@@ -270,13 +315,28 @@ frame builder's later flush report of that order is passed over.
 
 An arm in the abort cycle itself is accepted too, and its order command
 reaches the frame builder in the cycle the registered abort does. The frame
-builder then drops the waiting order and puts the new one in the waiting slot
-in the same cycle. The new order may get the dropped order's late bank, which
-is safe because no block of the dropped order was loaded and any pre-blocks
-it built are cleared. The frame builder checker allows exactly this meeting and
-asserts that the new order holds the waiting slot in the next cycle. If the
-dropped order was due to start in that cycle, the new order starts one cycle
-later than on an idle line.
+builder drops the waiting order and puts the new one in its place in that same
+cycle. An order still waiting behind the frame on the wire is replaced in the
+waiting slot. An order that already holds the current slot, with its start
+block in the FIFO waiting for the gap or a 10G request, is replaced there, the
+way an order replaces a yielding non-order frame: the FIFO is cleared, the new
+start block is pushed, and the start bypass can show it in the same cycle. The
+new order therefore starts at the block the dropped one would have used. Only a
+frame granted past its bound and waiting behind the dropped order goes first.
+The new order may get the dropped order's late bank, which is safe because no
+block of the dropped order was loaded and any pre-blocks it built are cleared.
+The frame builder checker allows exactly this meeting, asserts that the new
+order holds the waiting or the current slot in the next cycle, and that it
+takes the start in the cycle of the drop when it replaces the current order.
+
+Note that the pool copy tells orders apart by a one-bit tag that flips at each
+order start, so the replacing order gets the tag of the committed order before
+the dropped one. The last chunks of that order leave the copy queue by the end
+of the third cycle after its terminate block is loaded, and the replacing order
+cannot be flushed before the fourth (the dropped order enters the current slot
+one cycle after it, is dropped a cycle later at the earliest, and an abort of
+the new order reaches the frame builder two cycles after its command), so the
+flush never takes a chunk of the committed order.
 
 Retransmit pool
 ---------------
@@ -292,8 +352,10 @@ least eight free cell indices lets an accept reserve four cells in one cycle.
 Cells released by an abort go straight back into the prefetch queue, which
 has room for them beyond its refill level, so back-to-back arm and abort
 rounds never starve it. The ``POOL`` check compares against the free list plus
-the prefetch queue. The arm-pipeline model found both problems in the plan,
-which refilled one cell a cycle and checked the prefetch queue alone.
+the prefetch queue, and in the cycle after an abort adds the cells on their
+way back (`Arm to start block`_). The arm-pipeline model found both problems
+in the plan, which refilled one cell a cycle and checked the prefetch queue
+alone.
 
 Every write names the reservation it belongs to. The pool gives each
 reservation the next value of a 4-bit tag (``generation`` in the pool status),
@@ -543,6 +605,15 @@ starting point for layout.
      - Worst setup slack
      - Failing endpoints
      - Cells
+   * - ``make synth``, this design with an abort's cells in the arm's pool
+       and quota checks from the cycle after the abort
+     - +407.2 ps
+     - 0
+     - 291,757
+   * - ``make synth``, the design just before that change
+     - +392.7 ps
+     - 0
+     - 294,026
    * - ``make synth``, the merged design with the window and MSS compares
        in the arm's decision cycle
      - +405.9 ps
@@ -612,14 +683,39 @@ into each group of registers in the two speed builds.
      - +948.4 ps
 
 The window flags of the table have since given way to compares in the
-decision cycle. In ``make synth`` of the merged design the strategy port now
-reaches the registered window room with a slack of +739.1 ps, the registered
-MSS with +759.4 ps and the message length plus a committing order's length
-with +433.8 ps. The decision reaches the undecided order's valid bit with
-a slack of +921.5 ps.
+decision cycle. The next table gives the worst path into each register of
+the decision stage in the last two ``make synth`` runs of the first table.
+The speed goal restructures the whole arm logic on every run, so a path
+moves by some tens of picoseconds either way with no change of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Path from the strategy port
+     - Before the release change
+     - This design
+   * - Registered window room (``window_room_s0``)
+     - +734.9 ps
+     - +704.2 ps
+   * - Registered MSS (``mss_s0``)
+     - +802.3 ps
+     - +743.8 ps
+   * - Message length plus a committing order's (``length_after_s0``)
+     - +545.3 ps
+     - +523.1 ps
+   * - Quota flag (``quota_bad_s0``)
+     - +629.6 ps
+     - +573.7 ps
+   * - Pool flags (``pool_bad_s0``, ``pool_short_s0``)
+     - +763.2 ps, +646.6 ps
+     - +729.2 ps, +715.4 ps
+   * - Decision into the undecided order's valid bit
+     - +934.4 ps
+     - +1,010.5 ps
 
 The worst paths of ``make synth`` run from the late word port into the
-compensation register (+405.9 ps in the merged design), which this work did
+compensation register (+407.2 ps in this design), which this work did
 not touch, and its log
 gives the worst path into each of the groups above. The latest path by the
 layout estimate is the last transmit stage, from the frame builder's current

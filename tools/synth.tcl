@@ -69,10 +69,16 @@ puts "failing endpoints $failing"
 report_checks -as_given -path_count 10 -format end
 report_checks -as_given -path_count 1
 
+# Reset release: the synchronizer's output to the reset pin of every flop (recovery)
+puts "reset tree"
+report_checks -as_given -from [get_cells u_reset_sync.second_stage*] -path_count 1
+report_checks -as_given -from [get_cells u_reset_sync.second_stage*] -path_count 3 -format end
+
 # Worst path into each register group of the arm and start latency cycles
 foreach group {
   u_tcp_tx.u_arm.window_room_s0* u_tcp_tx.u_arm.length_after_s0* u_tcp_tx.u_arm.length_prev_s0*
-  u_tcp_tx.u_arm.mss_s0* u_tcp_tx.u_arm.quota_bad_s0 u_tcp_tx.u_arm.undecided_valid
+  u_tcp_tx.u_arm.mss_s0* u_tcp_tx.u_arm.quota_bad_s0 u_tcp_tx.u_arm.pool_bad_s0
+  u_tcp_tx.u_arm.pool_short_s0 u_tcp_tx.u_arm.undecided_valid
   u_tcp_tx.u_status.window_room_q* u_pcs_tx.pcstx_gbx_block* u_tcp_tx.u_timer.due_need*
 } {
   puts "group $group"

@@ -5,8 +5,8 @@ import random
 
 import cocotb
 
-from txf_env import (ACK, HOST, ORDER, RETRANS, TEMPLATE_REQ, TMPL_COMMIT, TMPL_WRITE_DESC, Env,
-                     Template, compare_frame, header_length, ones_sum_bytes)
+from txf_env import (ACK, HOST, ORDER, RETRANS, TEMPLATE_REQ, TMPL_COMMIT, TMPL_WRITE_DESC,
+                     TMPL_WRITE_LINE, Env, Template, compare_frame, header_length, ones_sum_bytes)
 
 LAYOUTS = [(0, 0), (0, 1), (1, 0), (1, 1)]
 
@@ -324,6 +324,70 @@ async def test_abort_before_start(dut):
     await wait_frames(env, 2)
     compare_frame(env.mac.frames[1]["bytes"], third.expected(0), ignore_id=True)
     finish(env)
+
+
+async def order_replaces_dropped(env, templates, rng, drop_at):
+    """Order H of 512 bytes on the wire and order A waiting behind it. With
+    drop_at given, A is aborted in that cycle and order C, on A's bank and
+    template, arrives in the same cycle. Returns the start of the run, the
+    end cycle of H and the order that went out behind H with its frame."""
+    while (env.cycle_count + 1) % 5:
+        await env.cycle()
+    frames = len(env.mac.frames)
+    reports = len(env.reports)
+    base = env.cycle_count + 1
+    ahead = Order(env, 0, 3, templates[3], 0x100, late_values(rng, templates[3]))
+    waiting = Order(env, 0, 0, templates[0], 0x300, late_values(rng, templates[0]))
+    plan = {0: dict(cmd=ahead.cmd), 10: dict(cmd=waiting.cmd)}
+    for i, value in enumerate(ahead.values):
+        plan.setdefault(2 + i, {})["late"] = (i, value)
+    plan.setdefault(2 + len(ahead.values), {})["commit"] = ahead.bank
+    behind = waiting
+    if drop_at is not None:
+        behind = Order(env, 0, 0, templates[0], 0x500, late_values(rng, templates[0]))
+        behind.bank = waiting.bank
+        behind.cmd["bank"] = waiting.bank
+        plan.setdefault(drop_at, {}).update(abort=waiting.bank, cmd=behind.cmd)
+    last = max(plan)
+    for i, value in enumerate(behind.values):
+        plan.setdefault(last + 1 + i, {})["late"] = (i, value)
+    plan.setdefault(last + 1 + len(behind.values), {})["commit"] = behind.bank
+    for step in range(max(plan) + 1):
+        if step in plan:
+            env.set(**plan[step])
+        await env.cycle()
+    await wait_frames(env, frames + 2)
+    await env.cycles(10)
+    ours = env.mac.frames[frames:]
+    assert len(ours) == 2, f"drop at {drop_at}: {len(ours)} frames"
+    assert ours[1]["end"] == "term", f"drop at {drop_at}: order behind ended {ours[1]['end']}"
+    compare_frame(ours[1]["bytes"], behind.expected(0), ignore_id=True)
+    if drop_at is not None:
+        flushed = [r for r in env.reports[reports:] if r["flushed"] and r["kind"] == ORDER]
+        assert len(flushed) == 1, f"drop at {drop_at}: flush reports {flushed}"
+    return base, ours[0]["end_cycle"] - base, ours[1]["start_cycle"] - base
+
+
+@cocotb.test()
+async def test_order_on_drop(dut):
+    """An order that arrives in the cycle the waiting order is aborted takes
+    the start that the aborted order would have had, whether that order still
+    waits behind the frame on the wire, is due to start in this cycle or has
+    its start block in the FIFO, at 25G and in every phase of the 10G loads."""
+    late = []
+    for speed_25g, phase in ((True, 0), (False, 0), (False, 1), (False, 2), (False, 3), (False, 4)):
+        env, templates = await setup(dut, seed=42 + phase, speed_25g=speed_25g, phase=phase,
+                                     layouts=[(0, 0)])
+        rng = random.Random(42 + phase)
+        _, ahead_end, start = await order_replaces_dropped(env, templates, rng, None)
+        assert start > ahead_end, "reference run"
+        for drop_at in range(ahead_end - 1, start + 1):
+            _, _, seen = await order_replaces_dropped(env, templates, rng, drop_at)
+            if seen != start:
+                late.append(f"{'25G' if speed_25g else f'10G phase {phase}'}: drop at {drop_at} "
+                            f"(frame ahead ends at {ahead_end}), start at {seen}, expected {start}")
+        finish(env)
+    assert not late, "; ".join(late)
 
 
 @cocotb.test()
@@ -668,6 +732,43 @@ async def test_host_frames(dut):
 
 
 @cocotb.test()
+async def test_short_host_frames(dut):
+    """Host frames of one to three words, granted in every cycle of the 10G
+    load pattern on an idle line and behind an order, and at 25G. The whole
+    frame can be in the block builder before its start block is loaded, and
+    each must still go out padded, with the next one behind it."""
+    lengths = [1, 2, 8, 9, 16, 17, 24]
+    for speed_25g in (False, True):
+        env, templates = await setup(dut, seed=41, speed_25g=speed_25g, layouts=[(0, 0)])
+        rng = random.Random(41)
+        sent = 0
+        for behind in (False, True):
+            for length in lengths:
+                for delay in range(5 if not speed_25g else 1):
+                    frame = bytes(rng.getrandbits(8) for _ in range(length))
+                    env.host_frames.append(frame)
+                    count = len(env.mac.frames)
+                    if behind:
+                        order = Order(env, 0, 0, templates[0], 0x300, late_values(rng, templates[0]))
+                        await send_order(env, order)
+                    await env.cycles(delay)
+                    while not int(env.dut.arb_ready.value):
+                        await env.cycle()
+                    env.set(cmd=dict(kind=HOST))
+                    await env.cycle()
+                    await wait_frames(env, count + 1 + behind, limit=600)
+                    got = env.mac.frames[count + behind]
+                    label = f"{length} bytes, delay {delay}, behind an order {behind}"
+                    assert got["end"] == "term", label
+                    assert bytes(got["bytes"]) == frame + bytes(60 - length), label
+                    sent += 1
+                    await env.cycles(3)
+        releases = [e for e in env.host_events if e[0] == "release"]
+        assert len(releases) == sent, "host frames released"
+        finish(env)
+
+
+@cocotb.test()
 async def test_yield_to_order(dut):
     """A granted ACK that has not started yields to an order; a bounded one does not."""
     env, templates = await setup(dut, seed=15, layouts=[(0, 0)])
@@ -927,6 +1028,89 @@ async def test_template_waits_for_order(dut):
     assert env.mac.frames[0]["end_cycle"] <= waited + 2, "request served before the frame ended"
     compare_frame(env.mac.frames[0]["bytes"], order.expected(0))
     finish(env)
+
+
+def rewritten(template, line, fill):
+    """The template with one 32-byte line of its message replaced."""
+    data = bytearray(template.data)
+    end = min(32 * line + 32, template.length)
+    data[32 * line:end] = bytes([fill]) * (end - 32 * line)
+    return Template(data, template.fields, template.comp, template.declared)
+
+
+def line_request(template, line):
+    chunk = template.data.ljust(512, b"\0")[32 * line:32 * line + 32]
+    return dict(op=TMPL_WRITE_LINE, template_id=0, word=line, line=int.from_bytes(chunk, "little"))
+
+
+@cocotb.test()
+async def test_line_write_invalidates(dut):
+    """A line written into a valid template leaves it invalid until the next commit."""
+    env, templates = await setup(dut, seed=23, layouts=[(0, 0)])
+    rng = random.Random(23)
+    assert env.template_info(0)["valid"]
+    changed = rewritten(templates[0], 1, 0xA5)
+    status = await env.template_request(**line_request(changed, 1))
+    assert not status["error"]
+    await env.cycles(2)
+    assert not env.template_info(0)["valid"], "template still valid after a line write"
+    status = await env.template_request(op=TMPL_COMMIT, template_id=0)
+    assert not status["error"] and status["sum"] == changed.template_sum()
+    await env.cycles(2)
+    assert env.template_info(0)["valid"]
+    order = Order(env, 0, 0, changed, 0x700, late_values(rng, changed))
+    await send_order(env, order)
+    await wait_frames(env, 1)
+    compare_frame(env.mac.frames[0]["bytes"], order.expected(0))
+    finish(env)
+
+
+async def request_beside_order(env, templates, rng, requests):
+    """Template requests for template 0 taken in the cycle before its order
+    command, as for an arm that saw the template valid; the order must go out
+    with the content it was armed with."""
+    order = Order(env, 0, 0, templates[0], 0x900, late_values(rng, templates[0]))
+    for request in requests[:-1]:
+        await env.template_request(**request)
+    env.template_status = None
+    env.set(template_req=TEMPLATE_REQ.pack(valid=1, **requests[-1]))
+    await env.cycle()
+    schedule = {0: dict(cmd=order.cmd)}
+    for i, value in enumerate(order.values):
+        schedule[2 + i] = dict(late=(i, value))
+    schedule[2 + len(order.values)] = dict(commit=order.bank)
+    served = env.template_status is not None
+    for step in range(max(schedule) + 1):
+        env.set(**schedule.get(step, {}))
+        if not served:
+            env.set(template_req=TEMPLATE_REQ.pack(valid=1, **requests[-1]))
+        await env.cycle()
+        served = served or env.template_status is not None
+    await wait_frames(env, 1)
+    compare_frame(env.mac.frames[0]["bytes"], order.expected(0))
+    if not served:
+        await env.template_request(**requests[-1])
+    finish(env)
+
+
+@cocotb.test()
+async def test_line_write_beside_order(dut):
+    """A line write taken in the cycle before an order of its template reaches
+    the frame builder waits until the order has read the template."""
+    env, templates = await setup(dut, seed=24, layouts=[(0, 0)])
+    await request_beside_order(env, templates, random.Random(24),
+                               [line_request(rewritten(templates[0], 0, 0x5A), 0)])
+
+
+@cocotb.test()
+async def test_commit_beside_order(dut):
+    """The same for a commit of a new descriptor, which would move the late
+    and compensation fields under the order."""
+    env, templates = await setup(dut, seed=25, layouts=[(0, 0)])
+    desc = dict(op=TMPL_WRITE_DESC, template_id=0, length=64, late_en=1, late_offset=30,
+                late_size=2, comp_offset=50, declared_sum=0)
+    await request_beside_order(env, templates, random.Random(25),
+                               [desc, dict(op=TMPL_COMMIT, template_id=0)])
 
 
 def pure_ack(frame):
