@@ -603,7 +603,7 @@ module gft_feed_decide
     always_comb begin
       decide_regs_state[feed]                 = '0;
       decide_regs_state[feed].mismatch        = mismatch_q[feed];
-      decide_regs_state[feed].enabled         = feed_table[feed].enabled;
+      decide_regs_state[feed].enabled         = feed_table[feed].enabled && !feed_table[feed].ended;
       decide_regs_state[feed].ended           = feed_table[feed].ended;
       decide_regs_state[feed].learning        = feed_table[feed].learning;
       decide_regs_state[feed].command_pending = command_pending_q[feed];

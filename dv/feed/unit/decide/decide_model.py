@@ -411,7 +411,7 @@ class RuleModel:
 
     def readback(self, feed):
         state = self.feeds[feed]
-        return dict(enabled=int(state.enabled), ended=int(state.ended),
+        return dict(enabled=int(state.enabled and not state.ended), ended=int(state.ended),
                     learning=int(state.learning), in_flight=int(state.in_flight),
                     front=int(state.front is not None), held=int(state.held is not None),
                     standby=int(state.standby is not None), gap=state.gap,

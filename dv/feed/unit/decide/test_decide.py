@@ -452,6 +452,34 @@ async def test_session_end(dut):
 
 
 @watchdog(40000)
+async def test_ended_feed_readback(dut):
+    """An ended feed takes no packets, so its readback shows ended and not enabled until ENABLE,
+    and DISABLE on an ended feed leaves it ended."""
+    bench, run = await start(dut)
+    await run.enable(7, 1)
+    assert await run.send(0, Packet(7, 1, 3)) == CUT
+    assert await run.send(1, Packet(7, 4, 0xFFFF, kind=END)) == DROP
+    await bench.settle()
+    run.compare()
+    state = bench.state(7)
+    assert (state["enabled"], state["ended"]) == (0, 1), f"ended feed reads {state}"
+    await run.host(7, CMD_DISABLE)
+    await bench.settle()
+    run.compare()
+    state = bench.state(7)
+    assert (state["enabled"], state["ended"]) == (0, 1), f"ended feed after DISABLE reads {state}"
+    await run.host(7, CMD_ENABLE)
+    await bench.settle()
+    run.compare()
+    state = bench.state(7)
+    assert (state["enabled"], state["ended"]) == (1, 0), f"feed enabled again reads {state}"
+    assert await run.send(0, Packet(7, 4, 2)) == CUT
+    await bench.settle()
+    run.compare()
+    bench.check_store_empty()
+
+
+@watchdog(40000)
 async def test_session_end_over_gap(dut):
     """A session end over an open gap sends its gap marker, then the held chain, then the end."""
     bench, run = await start(dut)
