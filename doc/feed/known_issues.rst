@@ -26,18 +26,6 @@ Failing tests and surviving faults
    * - ``test_targets.test_latency_25g``
      - The same latency miss, measured over a mix of message sizes on all 8
        feeds.
-   * - ``test_command_chain.test_set_expected_25g``,
-       ``test_command_chain.test_set_expected_10g``
-     - 3,188 bytes of the old chain (message bytes and length fields) come
-       out where the test allows 3,185. The test counts from before its
-       ``FEED_STATE`` read and the three register writes of the command, and
-       during those about 60 cycles the strategy keeps reading, so the output
-       refills its FIFO from the store and reaches the next packet before the
-       command exists. Counted from after the ``FEED_STATE`` read, the same
-       rounds give 3,005 bytes (a copy of the test, run once), and
-       ``test_chain_stop`` sees at most 2,040 bytes once ``COMMAND_PENDING``
-       has cleared. The test's ``DISABLE`` and ``LEARN`` rounds, which read
-       nothing first, see 2,145 bytes.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -78,8 +66,8 @@ Targets and checks not met or not run
    * - Output unit figures after the flush was added
      - The output unit's Verilator runs, its line and branch coverage and
        its synthesis alone (design document, Results) were not run again
-       after the flush logic and ``test_flush_stops_chain`` were added. Only
-       the simulator runs of make test were.
+       after the flush logic and its unit test test_flush_stops_chain were
+       added. Only the simulator runs of make test were.
    * - Per-feed delivery proof
      - The proof that a feed's good delivered sequence numbers never go
        backwards or skip without a gap marker is not written. The top-level
@@ -124,7 +112,7 @@ Features not built and weaknesses
        decision unit's design, not from a proof. The checker asserts that
        they never overflow, and the line-rate unit tests reach the case with
        skews of -60 to 60 cycles, but other mixes (several feeds with chains
-       and timers at once) are only covered by the random tests.
+       and timers at once) are exercised only by the random tests.
    * - Stored pulses held for a delivery
      - While any feed has a front chain to deliver, the stored pulses of
        every feed wait until the chain queue has drained and the delivery
@@ -132,6 +120,21 @@ Features not built and weaknesses
        packets by that much. The hold rests on reasoning: the line-rate unit
        tests also pass with it removed, so no test shows the delivery
        starving without it.
+   * - A packet being stored when ``SET_EXPECTED`` is applied
+     - A packet of the feed that was routed to the store before the command
+       and ends after it is not freed with the feed's stored packets. It is
+       judged at its end against the new ``expected`` like any stored packet,
+       so it can start the front or held chain, and one above the new value
+       opens a gap that is requested. The same happens after ``LEARN`` when
+       the learned packet is cut through and its good verdict is taken
+       before the stored packet's end, which the interface specification's
+       LEARN row does not allow. Every message then delivered is still the
+       exchange's message at its sequence number, in order.
+   * - Session end below what was delivered
+     - A good session-end packet whose sequence number is below ``expected``
+       is sent as it is. The feed ends at once, and its marker carries that
+       sequence number although the strategy already has messages at and
+       above it, so markers and messages of the feed are out of order.
    * - Heartbeats while learning
      - A heartbeat that arrives while a feed learns its ``expected`` is
        judged against the old value and can open a gap that the first good
