@@ -7,9 +7,12 @@ limits, errors and mode changes, and against its budgets. Rows FD-01 to FD-05
 are that review's findings. Rows RM-1 to RM-4 are counterexamples that the
 route and link model found in the rules as first written (see the feed
 handler's protocol models document), rows DP-1 and DP-2 come from the
-decision-pipeline model, and row DP-3 from the decision unit's event budget
-at the line rate. Rows FS-1 and FS-2 are faults of the plan that came
-up while the store and parser were designed. Top-level tests are in
+decision-pipeline model, and row DP-3 from the decision unit's event budget at
+the line rate. Rows FS-1 and FS-2 are faults of the plan that came up while
+the store and parser were designed, and row HC-1 is a fault of the host
+commands that a top-level test found once the units were built. The fixes of
+DP-3 and HC-1 change the architecture. Decisions on one feed are two cycles
+apart, and a host command flushes the output unit. Top-level tests are in
 ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
 
 .. list-table::
@@ -153,6 +156,28 @@ up while the store and parser were designed. Top-level tests are in
        packet time), and stored pulses wait while a delivery waits for the
        chain queue. The checker asserts that the store records never
        overflow.
-     - Unit tests ``test_decide.test_line_rate_short_packets_25g``,
+     - ``test_short_packets``; unit tests
+       ``test_decide.test_line_rate_short_packets_25g``,
        ``test_line_rate_short_packets_10g`` and
        ``test_line_rate_damaged_cut_copy``; decision-pipeline model
+   * - HC-1
+     - The strategy reads one transfer in four while the output reads a
+       front chain of about 120 cells, and the host sends ``DISABLE``,
+       ``SET_EXPECTED`` or ``LEARN`` once 12 of its messages are out. The
+       command freed only the chains still in the feed table. The chain
+       that a delivery had already handed to the output unit was read to its
+       end, so about 14 KB of the feed reached the strategy after
+       ``FEED_STATE`` showed the command applied, with messages below the
+       new ``expected`` after ``SET_EXPECTED``, and ``FEED_CELLS`` stayed
+       up until the chain had drained.
+     - high
+     - The command also flushes the output unit. The feed's chain being
+       read stops at its next packet boundary and the store frees the rest
+       of it, and the feed's CHAIN and GAP commands that still wait in
+       either unit are dropped unread. ``COMMAND_PENDING`` stays set until
+       the output unit answers. After ``DISABLE``, ``expected`` is the
+       first message the output did not deliver.
+     - ``test_chain_stop``, ``test_command_chain``; unit tests
+       ``test_out.test_flush_stops_chain``,
+       ``test_decide.test_host_command_flushes_output`` and
+       ``test_host_command_flushes_gap``, ``test_store.test_drop_mid_chain``
