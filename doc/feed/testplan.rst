@@ -214,11 +214,11 @@ on the gap timers.
        The strategy then takes one transfer in four cycles, and once 12
        messages of the chain are out the host sends ``DISABLE``,
        ``SET_EXPECTED`` 1,000 ahead or ``LEARN``, followed by new packets
-       above the chain except after ``DISABLE``. After the command no more
-       of the chain may come out than had left the store, the output FIFO
-       of 2 KiB and the packet being read, ``FEED_CELLS`` is 0 within 2,000
-       cycles, and the stream moves to the commanded or learned sequence
-       number.
+       above the chain except after ``DISABLE``. From the write of ``CMD``
+       on, no more of the chain may come out than had left the store, the
+       output FIFO of 2 KiB and the packet being read, ``FEED_CELLS`` is 0
+       within 2,000 cycles, and the stream moves to the commanded or learned
+       sequence number.
    * - ``test_malformed``
      - A good packet on both lines whose last block runs past the payload,
        whose last block is missing, or with bytes after its last block: the
