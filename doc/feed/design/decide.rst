@@ -122,8 +122,9 @@ push a chain operation, so that stage 3 finds the queue still idle.
 Stage 3 checks the condition of a feed event again on its own entry and does
 nothing if it no longer holds, because a line event two cycles ahead may have
 changed the entry after stage 0 looked at it. A host command that finds a
-packet in flight stays pending, and so does a lost mark whose gap is still
-there but closed for a time by a packet in flight or a front chain.
+packet in flight or a session-end marker due stays pending, and so does a
+lost mark whose gap is still there but closed for a time by a packet in
+flight or a front chain.
 
 Line queues and answer time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -321,7 +322,8 @@ routes" and "Gaps and recovery", made exact as follows.
   with a front chain up to 15 waiting for the output and a heartbeat at 20,
   the delivery of the chain opens the gap ``[15, 20)`` in the same decision.
 * Session end (good, feed enabled). The feed is marked ended, so routes
-  drop from now on, and ``end_due`` is set with the end's ``seq`` in
+  drop from now on and the readback's ``enabled`` bit reads 0 until the next
+  ENABLE, and ``end_due`` is set with the end's ``seq`` in
   ``heartbeat_end``. When nothing is in flight, there is no front or held
   chain and ``expected`` has reached the end (or the feed is learning), END
   is pushed at once and ``end_due`` cleared. Otherwise the feed drains
@@ -370,13 +372,14 @@ routes" and "Gaps and recovery", made exact as follows.
   ``heartbeat_end`` and flush the output unit. ``enabled`` is 0 after reset.
 * Flush. The pipeline counts, per feed, the CHAIN and GAP commands in the
   output queue (pushed at stage 3, less those the output unit takes), and the
-  flush carries the count of the cycle it leaves in. The command stays pending, and is
-  not picked again, until ``out_decide_flush_done`` answers for its feed.
-  When a DISABLE is answered with ``out_decide_resume``, the command turns
-  into a host event with no code and the resume point as its value, and that
-  event sets ``expected`` and ``claim_end`` to it before the command clears.
-  We move ``expected`` back only after DISABLE, because the feed then takes no
-  packet until it is enabled again, and SET_EXPECTED and LEARN set their own.
+  flush carries the count of the cycle it leaves in. The command stays
+  pending, and is not picked again, until ``out_decide_flush_done`` answers
+  for its feed. When a DISABLE is answered with ``out_decide_resume``, the
+  command turns into a host event with no code and the resume point as its
+  value, and that event sets ``expected`` and ``claim_end`` to it before the
+  command clears. We move ``expected`` back only after DISABLE, because the
+  feed then takes no packet until it is enabled again, and SET_EXPECTED and
+  LEARN set their own.
 
 Chain operations and output commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -451,10 +454,34 @@ second route record, and the line rate itself. A line asks for its next
 route only after its previous verdict has been taken, and sends a verdict
 only while its store records have room, so the model shows that the queues
 keep order and ownership, while the depth they need at the line rate comes
-from the budget above and the checker. ``make model`` runs both
+from the budget above and the checker. ``make model`` runs all three
 configurations.
 
-MODEL_RESULTS
+Each run finds no error:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Run
+     - States
+     - Time, two threads
+   * - ``late``
+     - 662,506
+     - 283 s
+   * - ``refusals``
+     - 196,769
+     - 94 s
+   * - ``shapes``
+     - 1,164,696
+     - 727 s, run again alone after ``make model`` stopped it at its limit
+       of 600 s on a machine with a load of about 25 on eight cores
+
+The constant ``BYPASS`` at the top of the model turns the bypass off while
+stage 0 still lets decisions on one feed come two cycles apart. The
+``refusals`` configuration then stops after 150 states with ``decision read
+stale feed state``, where both lines ask for routes of the feed two cycles
+apart.
 
 Writing the model also found that a standby copy made the front chain at a bad
 verdict must join a held chain it reaches (``test_standby_joins_held``), and
@@ -521,6 +548,9 @@ readback.
    * - ``test_session_end``
      - End marker after the gap marker and the held chain, ended feed drops,
        enable again.
+   * - ``test_ended_feed_readback``
+     - An ended feed reads ended and not enabled, also after DISABLE, and
+       enabled once ENABLE has cleared the end.
    * - ``test_session_end_over_gap``
      - A session end over an open gap with a held chain, no request.
    * - ``test_session_end_drains``
