@@ -68,6 +68,12 @@ Targets and checks not met or not run
        its synthesis alone (design document, Results) were not run again
        after the flush logic and its unit test test_flush_stops_chain were
        added. Only the simulator runs of make test were.
+   * - make model on a loaded machine
+     - The decision-pipeline model's ``shapes`` run explores 1,164,696
+       states. With a load of about 25 on eight cores it took 727 s, past the
+       limit of 600 s that make model gives each run, so make model failed
+       there although the run, started again alone, ended with no error. The
+       other two pipeline runs took 283 s and 94 s on the same machine.
    * - Per-feed delivery proof
      - The proof that a feed's good delivered sequence numbers never go
        backwards or skip without a gap marker is not written. The top-level
