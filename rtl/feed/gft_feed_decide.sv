@@ -151,7 +151,6 @@ module gft_feed_decide
 
   logic [  DECIDE_OUT_LEVEL_W:0] out_used_wide;
   logic [DECIDE_CHAIN_LEVEL_W:0] chain_used_wide;
-  logic                          room_verdict_end;
   logic                          room_verdict;
   logic                          room_stored;
   logic                          room_host;
@@ -161,8 +160,6 @@ module gft_feed_decide
   assign out_used_wide   = (DECIDE_OUT_LEVEL_W + 1)'(out_level) + (DECIDE_OUT_LEVEL_W + 1)'(out_reserved);
   assign chain_used_wide = (DECIDE_CHAIN_LEVEL_W + 1)'(chain_level)
       + (DECIDE_CHAIN_LEVEL_W + 1)'(chain_reserved);
-  assign room_verdict_end = 32'(out_used_wide) + 1 <= DECIDE_OUT_DEPTH
-      && 32'(chain_used_wide) + 3 <= DECIDE_CHAIN_DEPTH;
   assign room_verdict = 32'(chain_used_wide) + 3 <= DECIDE_CHAIN_DEPTH;
   assign room_stored = 32'(chain_used_wide) + 2 <= DECIDE_CHAIN_DEPTH;
   assign room_host = room_verdict;
@@ -173,8 +170,7 @@ module gft_feed_decide
     assign route_ready[line] = route_pending_q[line] && !feed_busy_early[route_req_q[line].feed];
     assign verdict_ready[line] = route_rec_q[line].valid && route_rec_q[line].verdict
         && !verdict_busy_q[line] && route_rec_q[line].final_route && verdict_to_pipe[line]
-        && !feed_busy_early[route_rec_q[line].feed]
-        && ((route_rec_q[line].pkt_kind == GFT_FEED_PKT_END) ? room_verdict_end : room_verdict);
+        && !feed_busy_early[route_rec_q[line].feed] && room_verdict;
 
     // Stored pulses give way to a waiting delivery, which needs the chain queue idle
     assign stored_ready[line] = store_rec_q[line][0].valid && store_rec_q[line][0].stored

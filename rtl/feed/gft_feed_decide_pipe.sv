@@ -82,7 +82,6 @@ module gft_feed_decide_pipe
   function automatic logic [1:0] out_need(decide_event_t event_in);
     if (!event_in.valid) return 2'd0;
     case (event_in.kind)
-      DECIDE_EV_VERDICT: return (event_in.pkt_kind == GFT_FEED_PKT_END) ? 2'd1 : 2'd0;
       DECIDE_EV_DELIVER, DECIDE_EV_TIMER, DECIDE_EV_LOST: return 2'd1;
       default: return 2'd0;
     endcase
@@ -434,16 +433,13 @@ module gft_feed_decide_pipe
               next_state.heartbeat_end  = event_in.seq;
               heartbeat_above           = !compare.seq_le_expected;
 
-              // An open gap now runs to the end, held start permitting
+              // An open gap now runs to the end, held start permitting. The
+              // marker itself always goes from a later timer event, so that
+              // this verdict never waits for room in the output queue while
+              // the line's next records pile up behind it.
               if (state.gap != GFT_FEED_GAP_NONE) begin
                 next_state.gap_end = event_in.seq;
                 timer_load         = 1'b1;
-              end
-
-              // Nothing owed below the end, so the marker goes now
-              if (!state.in_flight && !state.front.valid && !state.held.valid
-                  && (compare.seq_le_expected || state.learning)) begin
-                send_end = 1'b1;
               end
             end
           end

@@ -479,6 +479,33 @@ async def test_ended_feed_readback(dut):
     bench.check_store_empty()
 
 
+@watchdog(60000)
+async def test_session_end_behind_full_output(dut):
+    """A session end's verdict while the output queue is full of other feeds' chains, followed on
+    its line by three more packets: every record is kept, and the marker goes once the output
+    takes commands again."""
+    bench, run = await start(dut)
+    for feed in (0, 1, 2, 3, 4, 6):
+        await run.enable(feed, 1)
+    bench.output.block_cut = True
+    bench.output.ready_chance = 0.0
+    for feed in range(4):
+        assert await run.send(1, Packet(feed, 1, 2)) == STORE
+    await bench.settle()
+    assert not bench.output.commands
+    assert await run.send(0, Packet(6, 1, 0xFFFF, kind=END)) == DROP
+    for _ in range(3):
+        assert await run.send(0, Packet(4, 1, 0, kind=HEARTBEAT)) == DROP
+    assert bench.state(6)["ended"] == 1
+    bench.output.ready_chance = 1.0
+    bench.output.block_cut = False
+    await bench.settle(200)
+    run.compare()
+    assert bench.strategy.ends[6] == [1]
+    assert bench.counts["decide_heartbeat"] == 3
+    bench.check_store_empty()
+
+
 @watchdog(40000)
 async def test_session_end_over_gap(dut):
     """A session end over an open gap sends its gap marker, then the held chain, then the end."""
