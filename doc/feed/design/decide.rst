@@ -90,7 +90,7 @@ push a chain operation, so that stage 3 finds the queue still idle.
      - 0
      - always (a CUT needs an empty output queue at stage 3)
    * - Verdict
-     - 1 (session end), else 0
+     - 0
      - 3
      - its route was CUT, or a good heartbeat or session end
    * - Stored pulse
@@ -321,28 +321,29 @@ routes" and "Gaps and recovery", made exact as follows.
   there, the gap rule below opens the gap to ``heartbeat_end``. For example,
   with a front chain up to 15 waiting for the output and a heartbeat at 20,
   the delivery of the chain opens the gap ``[15, 20)`` in the same decision.
-* Session end (good, feed enabled). The feed is marked ended, so routes
-  drop from now on and the readback's ``enabled`` bit reads 0 until the next
-  ENABLE, and ``end_due`` is set with the end's ``seq`` in
-  ``heartbeat_end``. When nothing is in flight, there is no front or held
-  chain and ``expected`` has reached the end (or the feed is learning), END
-  is pushed at once and ``end_due`` cleared. Otherwise the feed drains
-  through its ordinary events, which keep every chain: the verdict of the
-  packet in flight, deliveries of the front chain and gap timer events. While
-  ``end_due`` is set the timer is loaded with 0 wherever it would be loaded,
-  an open gap without a held chain runs to the end's ``seq``, and the gap
-  rule below also opens an empty gap at the end, so the timer event comes
-  next. Such a timer event, or a lost-gap event, sends no request. It
-  declares the gap lost when ``expected`` is below ``gap_end``, and otherwise
-  pushes END and clears ``end_due``, the gap and ``heartbeat_end``. A learning feed
-  owes nothing below the end, so its gap goes straight to END. For example,
-  with [3, +2) missing, [5, +2) held and the end at 7, the end's decision
-  only reloads the timer, the timer event sends GAP for 3 and 4 and makes
-  the held chain the front chain, the delivery sends CHAIN and opens the
-  empty gap at 7, and the next timer event sends END. Each of these pushes
-  one output command, so no event needs more room than before. Host
-  commands wait while ``end_due`` is set, because a command that freed the
-  chains and cleared ``heartbeat_end`` would lose the end's ``seq``.
+* Session end (good, feed enabled). The feed is marked ended, so routes drop
+  from now on and the readback's ``enabled`` bit reads 0 until the next
+  ENABLE, and ``end_due`` is set with the end's ``seq`` in ``heartbeat_end``.
+  The verdict itself never pushes END, so it needs no room in the output queue
+  and never holds up its line's later records while other feeds' chains fill
+  that queue. The feed drains through its ordinary events instead, which keep
+  every chain: the verdict of the packet in flight, deliveries of the front
+  chain and gap timer events. While ``end_due`` is set the timer is loaded
+  with 0 wherever it would be loaded, an open gap without a held chain runs to
+  the end's ``seq``, and the gap rule below also opens an empty gap at the
+  end, so the timer event comes next. Such a timer event, or a lost-gap event,
+  sends no request. It declares the gap lost when ``expected`` is below
+  ``gap_end``, and otherwise pushes END and clears ``end_due``, the gap and
+  ``heartbeat_end``. A learning feed owes nothing below the end, so its gap
+  goes straight to END. For example, with [3, +2) missing, [5, +2) held and
+  the end at 7, the end's decision only reloads the timer, the timer event
+  sends GAP for 3 and 4 and makes the held chain the front chain, the delivery
+  sends CHAIN and opens the empty gap at 7, and the next timer event sends
+  END. A feed that owes nothing gets the empty gap at the end in the end's own
+  decision, and END from the timer event a few cycles later. Each of these
+  events pushes one output command. Host commands wait while ``end_due`` is
+  set, because a command that freed the chains and cleared ``heartbeat_end``
+  would lose the end's ``seq``.
 * Gaps. A gap opens when a decision leaves no gap, no front chain and
   nothing in flight, and either a held chain (``gap_end = held_start``) or
   ``heartbeat_end`` above ``expected`` (``gap_end = heartbeat_end``). Stage 2
@@ -548,6 +549,10 @@ readback.
    * - ``test_session_end``
      - End marker after the gap marker and the held chain, ended feed drops,
        enable again.
+   * - ``test_session_end_behind_full_output``
+     - A session end whose verdict comes while four feeds' chains fill the
+       output queue, followed on its line by three heartbeats: no record is
+       lost, and the marker follows once the output takes commands.
    * - ``test_ended_feed_readback``
      - An ended feed reads ended and not enabled, also after DISABLE, and
        enabled once ENABLE has cleared the end.
