@@ -112,16 +112,18 @@ the simulator; each figure is printed by its test):
 | Latency, 25G, in-order packets, output idle, `tready` high | message's last transfer at most 16 cycles after the block with its last byte; packet's last message at most 16 cycles after the FCS block | 20 cycles for a message, 19 for a packet's last message (missed, see known issues) | `make test` (`test_inorder`, `test_targets.test_latency_25g`) |
 | Throughput, 25G, both lines with the same back-to-back packets for 8 feeds, messages of 12, 17 and 25 bytes and a 12 to 512 mix, `tready` high | every message once and in order, nothing stored or requested beyond the skew | every message once, no refusal, no request, no gap; only standby copies of the other line stored | `make test` (`test_fd02`, `test_targets.test_throughput_25g`) |
 | Skew, 25G, B 10 µs behind A at full load, 1% of packets lost on A alone | every lost packet filled from B, no request | 8 of 8 lost packets filled from B, 0 requests | `make test` (`test_targets.test_skew_25g`) |
-| Random run, 25G, 8 feeds, random loss and FCS errors per line, skew, heartbeats, server answers with other boundaries and lost answers | at least 20,000 packets per line; stream equals the exchange's with gap markers exactly where nothing delivered; store empty at the end | 20,009 and 20,034 packets, 49,869 messages, 107 cancelled packets, 513 requests, 761 answers, no gap marker needed, store empty | `make test` (`test_random.test_random_25g`) |
-| Worst setup slack, whole feed handler, ASAP7 slow corner, 2.56 ns | 0 ps | +834.1 ps, 0 failing endpoints, 206,458 cells, 8 one-port and 14 register-file macros | `make synth-feed` |
+| Random run, 25G, 8 feeds, random loss and FCS errors per line, skew, heartbeats, server answers with other boundaries and lost answers | at least 20,000 packets per line; stream equals the exchange's with gap markers exactly where nothing delivered; store empty at the end | 20,009 and 20,034 packets, 49,869 messages, 108 cancelled packets, 513 requests, 761 answers, no gap marker needed, store empty | `make test` (`test_random.test_random_25g`) |
+| Worst setup slack, whole feed handler, ASAP7 slow corner, 2.56 ns | 0 ps | +757.7 ps, 0 failing endpoints, 213,711 cells, 8 one-port and 14 register-file macros | `make synth-feed` |
 | Line and branch coverage of `rtl/feed`, checkers excluded | 90% each | 98.4% of lines, 98.3% of branches, 23 of 23 cover points, assertions on, every folder also from one random initial state | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 30 killed, none waived | `make mutants` |
 | Store cells never lost or duplicated, 8 cells | proof | bounded at 15 to 16 cycles, 4 of 4 tasks pass (see known issues) | `make formal` |
-| Route and link model, decision-pipeline model | pass | route model at one and two server answers, 381,340 and 908,843 states; pipeline model 1,364,233 states, no error | `make model` |
+| Route and link model, decision-pipeline model | pass | route model at one and two server answers, 381,340 and 908,843 states; pipeline model in three configurations, 662,506, 196,769 and 1,164,696 states, no error (the last one went past the target's limit of 600 s on a loaded machine and was run again alone, see the known issues) | `make model` |
 
-`make test` runs 189 feed tests, 96 in the 8 unit folders and 93 in the 22
-top-level modules. In the last run 187 passed and the two latency tests failed
-as known issues.
+`make test` runs 225 feed tests, 111 in the 8 unit folders and 114 in the 26
+top-level modules. In the last run 223 passed and the two latency tests failed
+as known issues. The coverage and mutant rows were measured before the
+decision unit's line queues and the host-command flush were added, and have
+not been measured again since.
 
 ## Engine documents
 
