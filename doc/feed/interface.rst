@@ -423,7 +423,8 @@ applied between packets, once nothing of the feed is being cut through.
      - The feed takes packets. Clears the ended state.
    * - ``DISABLE``
      - The feed takes no packets. Its stored packets are freed and its gap
-       closed without a marker.
+       closed without a marker. A ``LEARN`` that waits stays in force, so
+       after ``ENABLE`` the first data packet still sets ``expected``.
    * - ``SET_EXPECTED``
      - ``expected`` takes the value of ``CMD_VALUE``. Stored packets are freed
        and the gap closed without a marker. It ends a ``LEARN`` that waits.
