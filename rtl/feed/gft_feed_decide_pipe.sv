@@ -1,8 +1,9 @@
 // Decision pipeline and feed table. Stage 1 reads the feed's entry and adds
 // seq and count, stage 2 runs every 64-bit compare and the gap difference, and
-// stage 3 applies the rules to those bits and writes the entry back. We never
-// bypass a result: stage 0 holds a feed back while stage 1 or 2 carries it,
-// so stage 1 always reads an entry that every earlier decision has written.
+// stage 3 applies the rules to those bits and writes the entry back. Stage 0
+// holds a feed back while stage 1 carries it, and an entry that stage 3
+// writes in the cycle stage 1 reads it goes straight into the stage 2
+// register, so the compares always see every earlier decision.
 module gft_feed_decide_pipe
   import gft_feed_pkg::*;
   import gft_feed_decide_pkg::*;
@@ -29,6 +30,15 @@ module gft_feed_decide_pipe
     input gft_feed_out_status_t                          out_decide_status,
     input logic                 [DECIDE_OUT_LEVEL_W-1:0] out_level,
     input logic                                          chain_idle,
+
+    // Output commands taken from the queue, and the flush of a host command.
+    // Only the op and feed of a taken command are counted.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gft_feed_out_cmd_t decide_out_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              out_decide_cmd_ready,
+    output logic              host_flush,
+    output gft_feed_flush_t   decide_out_flush,
 
     // Stage 3 results
     output decide_event_t                                         done_event,
@@ -62,6 +72,9 @@ module gft_feed_decide_pipe
   logic            [GFT_FEED_SEQ_W-1:0] s3_gap_count_q;
 
   decide_feed_t                         s1_state;
+  logic                                 s1_bypass;
+  logic                                 s1_timer_zero;
+  decide_feed_t                         next_state;
   logic            [GFT_FEED_SEQ_W-1:0] s1_seq_end;
   decide_compare_t                      s2_compare;
 
@@ -69,7 +82,6 @@ module gft_feed_decide_pipe
   function automatic logic [1:0] out_need(decide_event_t event_in);
     if (!event_in.valid) return 2'd0;
     case (event_in.kind)
-      DECIDE_EV_VERDICT: return (event_in.pkt_kind == GFT_FEED_PKT_END) ? 2'd1 : 2'd0;
       DECIDE_EV_DELIVER, DECIDE_EV_TIMER, DECIDE_EV_LOST: return 2'd1;
       default: return 2'd0;
     endcase
@@ -103,17 +115,28 @@ module gft_feed_decide_pipe
       || (s2_event_q.valid && s2_event_q.kind == DECIDE_EV_TIMER)
       || (s3_event_q.valid && s3_event_q.kind == DECIDE_EV_TIMER);
 
-  // Interlock view
+  // Interlock view. A feed event also waits while a feed event of its feed is
+  // in stage 2 or 3, whose pending mark only clears at stage 3.
+  logic s2_feed_event;
+  logic s3_feed_event;
+
+  assign s2_feed_event = s2_event_q.kind inside {DECIDE_EV_DELIVER, DECIDE_EV_TIMER, DECIDE_EV_LOST,
+                                                 DECIDE_EV_HOST};
+  assign s3_feed_event = s3_event_q.kind inside {DECIDE_EV_DELIVER, DECIDE_EV_TIMER, DECIDE_EV_LOST,
+                                                 DECIDE_EV_HOST};
+
   for (genvar feed = 0; feed < GFT_FEED_FEEDS; feed++) begin : g_busy
-    assign feed_busy_early[feed] =
-        (s1_event_q.valid && s1_event_q.feed == GFT_FEED_W'(feed))
-        || (s2_event_q.valid && s2_event_q.feed == GFT_FEED_W'(feed));
+    assign feed_busy_early[feed] = s1_event_q.valid && s1_event_q.feed == GFT_FEED_W'(feed);
     assign feed_busy[feed] = feed_busy_early[feed]
-        || (s3_event_q.valid && s3_event_q.feed == GFT_FEED_W'(feed));
+        || (s2_event_q.valid && s2_event_q.feed == GFT_FEED_W'(feed) && s2_feed_event)
+        || (s3_event_q.valid && s3_event_q.feed == GFT_FEED_W'(feed) && s3_feed_event);
   end
 
   // Stage 1: table read and the 64-bit end
-  assign s1_state = feed_table[s1_event_q.feed];
+  assign s1_bypass = s1_event_q.valid && s3_event_q.valid && s3_event_q.feed == s1_event_q.feed;
+  assign s1_state = s1_bypass ? next_state : feed_table[s1_event_q.feed];
+  assign s1_timer_zero = (s1_bypass && timer_load) ? timer_load_value == '0
+                                                   : timer_zero[s1_event_q.feed];
   assign s1_seq_end = (s1_event_q.kind == DECIDE_EV_ROUTE)
       ? s1_event_q.seq + GFT_FEED_SEQ_W'(s1_event_q.count) : s1_event_q.seq_end;
 
@@ -132,7 +155,7 @@ module gft_feed_decide_pipe
 
   always_ff @(posedge clk) begin
     s2_state_q      <= s1_state;
-    s2_timer_zero_q <= timer_zero[s1_event_q.feed];
+    s2_timer_zero_q <= s1_timer_zero;
     s3_state_q      <= s2_state_q;
     s3_timer_zero_q <= s2_timer_zero_q;
     s3_compare_q    <= s2_compare;
@@ -181,12 +204,12 @@ module gft_feed_decide_pipe
   end
 
   // Stage 3: the rules
-  decide_feed_t      next_state;
   gft_feed_chain_t   chain_standby;
   gft_feed_chain_t   chain_front;
   gft_feed_chain_t   chain_held;
   gft_feed_out_cmd_t out_main;
   gft_feed_out_cmd_t out_end;
+  gft_feed_flush_t   flush;
 
   function automatic gft_feed_chain_t chain_free(logic [GFT_FEED_W-1:0] feed, decide_chain_t chain);
     gft_feed_chain_t op;
@@ -257,6 +280,7 @@ module gft_feed_decide_pipe
     chain_held = '0;
     out_main = '0;
     out_end = '0;
+    flush = '0;
     request = '0;
     timer_load = 1'b0;
     timer_load_value = regs_decide_cfg.gap_wait;
@@ -409,16 +433,13 @@ module gft_feed_decide_pipe
               next_state.heartbeat_end  = event_in.seq;
               heartbeat_above           = !compare.seq_le_expected;
 
-              // An open gap now runs to the end, held start permitting
+              // An open gap now runs to the end, held start permitting. The
+              // marker itself always goes from a later timer event, so that
+              // this verdict never waits for room in the output queue while
+              // the line's next records pile up behind it.
               if (state.gap != GFT_FEED_GAP_NONE) begin
                 next_state.gap_end = event_in.seq;
                 timer_load         = 1'b1;
-              end
-
-              // Nothing owed below the end, so the marker goes now
-              if (!state.in_flight && !state.front.valid && !state.held.valid
-                  && (compare.seq_le_expected || state.learning)) begin
-                send_end = 1'b1;
               end
             end
           end
@@ -533,12 +554,14 @@ module gft_feed_decide_pipe
           end
         end
 
-        // Store refusal while a gap was open
+        // Store refusal while a gap was open. A packet routed just before may
+        // have closed the gap for a time, and the mark then waits.
         DECIDE_EV_LOST: begin
           drain = state.end_due && state.gap != GFT_FEED_GAP_NONE && !state.in_flight
               && !state.front.valid;
           declare_lost = !state.end_due && state.gap != GFT_FEED_GAP_NONE && !state.in_flight
               && !state.front.valid;
+          done_retry = state.gap != GFT_FEED_GAP_NONE && !declare_lost && !drain;
         end
 
         // Host command, once nothing of the feed is in flight and no end marker is due
@@ -552,6 +575,8 @@ module gft_feed_decide_pipe
                 next_state.ended   = 1'b0;
               end
               GFT_FEED_CMD_DISABLE, GFT_FEED_CMD_SET_EXPECTED, GFT_FEED_CMD_LEARN: begin
+                flush.valid = 1'b1;
+                flush.feed  = event_in.feed;
                 if (state.front.valid) chain_front = chain_free(event_in.feed, state.front);
                 if (state.held.valid) chain_held = chain_free(event_in.feed, state.held);
                 if (state.standby.valid) chain_standby = chain_free(event_in.feed, state.standby);
@@ -571,6 +596,11 @@ module gft_feed_decide_pipe
                 end else begin
                   next_state.learning = 1'b1;
                 end
+              end
+              // A disabled feed resumes where its stream stopped
+              GFT_FEED_CMD_NONE: begin
+                next_state.expected  = event_in.seq;
+                next_state.claim_end = event_in.seq;
               end
               default: ;
             endcase
@@ -672,6 +702,49 @@ module gft_feed_decide_pipe
 
       // After a session end no gap waits
       if (next_state.end_due) timer_load_value = '0;
+    end
+  end
+
+  // CHAIN and GAP commands of each feed in the output queue, so that a flush
+  // can tell the output unit how many of them are stale
+  logic [GFT_FEED_FEEDS-1:0][DECIDE_OUT_LEVEL_W-1:0] stream_queued_q;
+  logic [GFT_FEED_FEEDS-1:0][DECIDE_OUT_LEVEL_W-1:0] stream_queued_d;
+
+  for (genvar feed = 0; feed < GFT_FEED_FEEDS; feed++) begin : g_queued
+    logic push_here;
+    logic pop_here;
+
+    assign push_here = out_main.valid && out_main.feed == GFT_FEED_W'(feed)
+        && (out_main.op == GFT_FEED_OUT_CHAIN || out_main.op == GFT_FEED_OUT_GAP);
+    assign pop_here = decide_out_cmd.valid && out_decide_cmd_ready
+        && decide_out_cmd.feed == GFT_FEED_W'(feed)
+        && (decide_out_cmd.op == GFT_FEED_OUT_CHAIN || decide_out_cmd.op == GFT_FEED_OUT_GAP);
+    assign stream_queued_d[feed] = stream_queued_q[feed] + DECIDE_OUT_LEVEL_W'(push_here)
+        - DECIDE_OUT_LEVEL_W'(pop_here);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stream_queued_q[feed] <= '0;
+      end else begin
+        stream_queued_q[feed] <= stream_queued_d[feed];
+      end
+    end
+  end
+
+  gft_feed_flush_t flush_counted;
+
+  assign host_flush = flush.valid;
+
+  always_comb begin
+    flush_counted        = flush;
+    flush_counted.queued = GFT_FEED_FLUSH_QUEUED_W'(stream_queued_d[flush.feed]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_out_flush <= '0;
+    end else begin
+      decide_out_flush <= flush_counted;
     end
   end
 
