@@ -924,6 +924,65 @@ Tests
        and 16 cycles of the cycle it was complete.
      - host frame past its bound between orders, with and without a yield
      -
+   * - ``test_bound_yield_acks``, ``test_bound_yield_acks_10g``
+     - With ``ACK_BOUND`` 384, 128-byte orders on four sessions run back to
+       back as in ``test_host_bound_orders``, and the peer sends data on
+       other sessions, which carry no orders, so that their ACKs go out only
+       by the bound or while no order waits. The cases are a pair of
+       in-order segments left alone, the same with one yield forced half
+       way to the bound (the waiting order aborted four cycles before the
+       terminate load ahead and the next armed 0 to 6 cycles after it), with
+       three yields, pairs on three sessions one order frame apart and on
+       four sessions at once, and three segments past a hole followed by
+       the segment that fills it. The specification lets an ACK become due
+       up to 32 cycles after the segment's last block, so the wait is judged
+       from the latest cycle it can have become due. Once the bound has
+       passed, the frame on the wire may end and one more frame, picked as
+       that one ends, may start before the ACK, with 4 cycles (8 at 10G)
+       for the pick. Frames past their own bounds may go ahead too. The
+       three duplicate ACKs must follow each other with no data frame
+       between them once the bound has passed. No frame may start ahead of
+       an accepted order unless its bound can have passed, and every
+       committed order must start at the first block the gap rule allows
+       behind the frame ahead of it or within 3 cycles of its arm.
+     - pure ACK past its bound after a yield 25G and 10G
+     -
+   * - ``test_bound_yield_retransmit``, ``test_bound_yield_retransmit_10g``
+     - The same order pressure and checks with ``RETRANS_BOUND`` 512 and
+       the µs tick at 32 cycles. An order of a session outside the order
+       stream is lost by the peer, and three duplicate ACKs make it due for
+       fast retransmission, nine times: left alone, with one yield and a
+       re-arm 0 to 6 cycles after the terminate load, and with three
+       yields. The specification does not say how soon the third duplicate
+       ACK makes the retransmission due, so the test takes the 32 cycles in
+       which a segment is processed. Three more lost orders on sessions
+       with a base RTO of 20 µs are sent again on the RTO, due one tick
+       either side of 20 µs after the commit point. ``fast_retransmit``
+       must count 9 and ``rto_expiry`` at least 3.
+     - retransmission past its bound after a yield 25G and 10G
+     -
+   * - ``test_bound_yield_host``, ``test_bound_yield_host_10g``
+     - The same order pressure and checks with ``HOST_BOUND`` 512, and two
+       host frames sent back to back five times: 100 and 100 bytes left
+       alone, then 100 and 100, 1500 and 100, 100 and 1500, and 60 and 1518
+       bytes with yields forced during the wait of each. The first frame waits from the cycle it is complete.
+       The specification does not say when the wait of the second starts,
+       so it is judged from the later of its completion and the end of the
+       first, and its wait from its own completion is recorded.
+     - second host frame past its bound after a yield 25G and 10G
+     -
+   * - ``test_bound_yield_random``, ``test_bound_yield_random_10g``
+     - 40,000 cycles of the same order pressure with ``ACK_BOUND`` 384,
+       ``RETRANS_BOUND`` 512 and ``HOST_BOUND`` 640, and a yield forced
+       every 20 to 200 cycles with a random re-arm delay of 0 to 6 cycles.
+       At random times the peer sends pairs of segments, one to three
+       segments past a hole and then the filling segment, or loses an order
+       and sends three duplicate ACKs, and the host sends one or two frames
+       of 1 to 1518 bytes. Every ACK, retransmission and host frame is held
+       to the checks above, and the peer's stream, the payload stream and
+       the host frames must be complete.
+     - random frames past their bounds with yields 25G and 10G
+     -
 
 Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
 top-level test yet. The outcome ``SESSION`` (drain and freeze), window probes
