@@ -99,11 +99,14 @@ Features not built and weaknesses
        first and records the second.
    * - Wait of a host frame behind another
      - The host frame's wait age starts when the frame before it ends on
-       the line, not when the frame is complete in the FIFO. Measured from
-       completion, a frame queued behind another can start up to the length
-       of the frame before it later than ``HOST_BOUND`` plus one frame. The
-       specification does not say when a host frame's wait starts. This
-       comes from reading the code, and no test measures it.
+       the line, not when the frame is complete in the FIFO. The
+       specification does not say when a host frame's wait starts.
+       test_bound_yield_host measures it behind back-to-back orders with
+       ``HOST_BOUND`` 512: a 100-byte frame queued behind a 1500-byte one
+       started 1,240 cycles after it was complete at 25G and 1,513 at 10G,
+       and 523 and 525 cycles after the first frame ended. The test holds
+       the second frame to the later of the two starting points and records
+       the wait from completion.
    * - Release cycle of a late miss or missing commit
      - The specification gives the cycle from which cells released by an
        abort count as free, but not for the cells of an order aborted by a
