@@ -932,7 +932,8 @@ Tests
        in-order segments left alone, the same with one yield forced half
        way to the bound (the waiting order aborted four cycles before the
        terminate load ahead and the next armed 0 to 6 cycles after it), with
-       three yields, pairs on three sessions one order frame apart and on
+       three yields, with a yield at about every order frame end of the
+       wait, pairs on three sessions one order frame apart and on
        four sessions at once, and three segments past a hole followed by
        the segment that fills it. The specification lets an ACK become due
        up to 32 cycles after the segment's last block, so the wait is judged
@@ -951,21 +952,30 @@ Tests
      - The same order pressure and checks with ``RETRANS_BOUND`` 512 and
        the µs tick at 32 cycles. An order of a session outside the order
        stream is lost by the peer, and three duplicate ACKs make it due for
-       fast retransmission, nine times: left alone, with one yield and a
-       re-arm 0 to 6 cycles after the terminate load, and with three
-       yields. The specification does not say how soon the third duplicate
+       fast retransmission: left alone, with one yield and a re-arm 0 to 6,
+       8, 12, 16, 24 and 32 cycles after the terminate load, with three
+       yields, and with a yield at about every order frame end of the wait.
+       A retransmission took an idle line only when the re-arm came 8
+       cycles (25G) or 12 cycles (10G) or more after the load, and then
+       started 9 to 11 cycles after it, so the shorter delays make a
+       granted retransmission yield. The specification gives no start
+       latency for a retransmission, so these figures are recorded only.
+       One more fast retransmission is made to yield and its message is
+       then acknowledged by the peer, and it must never be sent. The
+       specification does not say how soon the third duplicate
        ACK makes the retransmission due, so the test takes the 32 cycles in
        which a segment is processed. Three more lost orders on sessions
        with a base RTO of 20 µs are sent again on the RTO, due one tick
        either side of 20 µs after the commit point. ``fast_retransmit``
-       must count 9 and ``rto_expiry`` at least 3.
+       must count 16 and ``rto_expiry`` at least 3.
      - retransmission past its bound after a yield 25G and 10G
      -
    * - ``test_bound_yield_host``, ``test_bound_yield_host_10g``
      - The same order pressure and checks with ``HOST_BOUND`` 512, and two
        host frames sent back to back five times: 100 and 100 bytes left
-       alone, then 100 and 100, 1500 and 100, 100 and 1500, and 60 and 1518
-       bytes with yields forced during the wait of each. The first frame waits from the cycle it is complete.
+       alone, then 100 and 100, 1500 and 100, 100 and 1500, 100 and 100
+       again with a yield at about every order frame end, and 60 and 1518
+       bytes, with yields forced during the wait of each. The first frame waits from the cycle it is complete.
        The specification does not say when the wait of the second starts,
        so it is judged from the later of its completion and the end of the
        first, and its wait from its own completion is recorded.
@@ -983,10 +993,27 @@ Tests
        the host frames must be complete.
      - random frames past their bounds with yields 25G and 10G
      -
+   * - ``test_bound_yield_probe``, ``test_bound_yield_probe_10g``
+     - A session with a peer window of 0 and a base RTO of 20 µs, with the
+       µs tick at 32 cycles and nothing outstanding, sends window probes.
+       The first two go out on an idle line and must be 40 µs apart (the
+       RTO doubled, within one tick). They give the expiry times, because
+       the specification does not say when the probe timer starts. Three
+       more are then sent behind back-to-back orders with a yield half way
+       to the bound, each due one tick either side of the doubled RTO
+       after the expiry before it. The specification does not name the
+       bound of a window probe. The test holds probes to ``ACK_BOUND``
+       (384), as a probe counts as a pure ACK for duplicate ACKs, with the
+       other checks above. ``window_probe`` must count every probe and the
+       session must stay ACTIVE.
+     - window probe past its bound after a yield 25G and 10G
+     -
 
 Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
-top-level test yet. The outcome ``SESSION`` (drain and freeze), window probes
-and random initial state are not exercised either.
+top-level test yet. The outcome ``SESSION`` (drain and freeze) and random
+initial state are not exercised either. Window probes are sent only in
+``test_bound_yield_probe``, which does not open the window again or reach
+``PROBE_LIMIT``.
 
 Apart from the late-field runs, which end orders by late misses, no
 ``test_range_*`` run aborts an order, so a frame that ends without a good

@@ -140,6 +140,7 @@ async def run(dut, name, speed_25g, seed, tx_phase=0):
     for delay in range(7):
         await cases.pair(f"one yield, re-arm {delay}", [(0.5, delay)])
     await cases.pair("three yields", [(0.25, yield_delays[0]), (0.5, yield_delays[1]), (0.75, yield_delays[2])])
+    await cases.pair("yield at every order frame", [(k / 32, yield_delays[0]) for k in range(1, 32)])
     await cases.pair("three sessions one order frame apart", [(0.5, yield_delays[0])], sessions=3,
                      spacing=by.wire_cycles(tb, 54 + by.ORDER_LENGTH))
     await cases.pair("four sessions at once", [(0.5, yield_delays[1])], sessions=4)

@@ -94,6 +94,8 @@ async def run(dut, name, speed_25g, seed, tx_phase=0):
     await cases.pair("100 and 100 bytes", (100, 100), [(0.5, delays[0])], [(0.5, delays[1])])
     await cases.pair("1500 and 100 bytes", (1500, 100), [(0.5, delays[0])], [(0.5, delays[1])])
     await cases.pair("100 and 1500 bytes", (100, 1500), [(0.5, delays[0])], [(0.5, delays[1])])
+    every = [(k / 32, delays[0]) for k in range(1, 32)]
+    await cases.pair("100 and 100 bytes, yield at every order frame", (100, 100), every, every)
     await cases.pair("60 and 1518 bytes, three yields each", (60, 1518),
                      [(0.25, delays[0]), (0.5, delays[1]), (0.75, delays[2])],
                      [(0.25, delays[0]), (0.5, delays[1]), (0.75, delays[2])])

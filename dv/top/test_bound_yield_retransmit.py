@@ -12,8 +12,10 @@ from scenarios.wire import RxWatch
 
 RETRANS_BOUND = 512
 ORDER_SESSIONS = range(4)
-FAST_SESSIONS = range(4, 16)
-RTO_SESSIONS = range(16, 20)
+FAST_SESSIONS = range(4, 20)
+RTO_SESSIONS = range(20, 24)
+# Longer re-arm delays find how long a due retransmission leaves the line idle before it starts.
+LONG_DELAYS = (8, 12, 16, 24, 32)
 RTO_US = 20
 TICK_PERIOD = 256  # 32 cycles a µs
 CYCLES_PER_US = TICK_PERIOD // 8
@@ -29,6 +31,7 @@ class Cases:
         self.fast_sessions = iter(FAST_SESSIONS)
         self.rto_sessions = iter(RTO_SESSIONS)
         self.cases = {}
+        self.excluded = set()
 
     async def lost_order(self, index):
         """One order on session index that the peer loses; returns it once it has left the wire."""
@@ -78,6 +81,35 @@ class Cases:
         self.cases[label] = {"session": index, "yields": yields, "third_duplicate_arrival": arrival,
                              "start": entry["frame"].start_cycle}
 
+    async def acknowledged(self, label, delay):
+        """A fast retransmission made to yield, whose message the peer then acknowledges while it
+        waits, must be dropped: no frame of that sequence number goes out again."""
+        tb = self.tb
+        index = next(self.fast_sessions)
+        session = tb.model.sessions[index]
+        order, original = await self.lost_order(index)
+        handles = [self.rx.send(tb.peer.segment(index)) for _ in range(3)]
+        for handle in handles:
+            await self.rx.arrived(handle)
+        arrival = handles[2]["cycle"]
+        await tb.until(lambda: tb.cycle >= arrival + RETRANS_BOUND // 4, RETRANS_BOUND, "yield point")
+        yielded = await self.pump.force_yield(delay)
+        # The peer never got the message, so its stream leaves this session out.
+        end = (order.seq + by.ORDER_LENGTH) & 0xFFFFFFFF
+        ack = self.rx.send(tb.peer.segment(index, ack=end), ack=(index, end))
+        await self.rx.arrived(ack)
+        acked = ack["cycle"]
+        await tb.cycles(2 * RETRANS_BOUND)
+        again = [rx for rx, wire in self.check.seen if rx.start_cycle > original.end_cycle and
+                 by.data_frame(session, order.seq)(wire)]
+        sent_before_ack = [rx for rx in again if rx.start_cycle <= acked + by.RX_PROCESS]
+        if len(again) > len(sent_before_ack):
+            tb.error(f"{label}: the message of session {index} was acknowledged in cycle {acked} while its "
+                     f"retransmission waited, yet it was sent in cycle {again[-1].start_cycle}")
+        self.excluded.add(index)
+        self.cases[label] = {"session": index, "yields": [yielded], "third_duplicate_arrival": arrival,
+                             "acknowledged": acked, "sent_again": [rx.start_cycle for rx in again]}
+
     async def rto(self, label, plan):
         tb = self.tb
         index = next(self.rto_sessions)
@@ -102,7 +134,7 @@ async def run(dut, name, speed_25g, seed, tx_phase=0):
     def config(index):
         return {"quota": 64, "snd_wnd": 65535, "rto": RTO_US if index in RTO_SESSIONS else 2_000_000}
 
-    tb = await standard_setup(dut, name, speed_25g=speed_25g, sessions=range(20), seed=seed, tx_phase=tx_phase,
+    tb = await standard_setup(dut, name, speed_25g=speed_25g, sessions=range(24), seed=seed, tx_phase=tx_phase,
                               templates={0: Template(message, [], None, 0)}, session_config=config,
                               tick_period=TICK_PERIOD)
     await settings(tb, retrans_bound=RETRANS_BOUND)
@@ -118,8 +150,12 @@ async def run(dut, name, speed_25g, seed, tx_phase=0):
     await cases.fast("fast retransmit, no yield", [])
     for delay in range(7):
         await cases.fast(f"fast retransmit, one yield, re-arm {delay}", [(0.5, delay)])
+    for delay in LONG_DELAYS:
+        await cases.fast(f"fast retransmit, one yield, re-arm {delay}", [(0.5, delay)])
     await cases.fast("fast retransmit, three yields",
                      [(0.25, yield_delays[0]), (0.5, yield_delays[1]), (0.75, yield_delays[2])])
+    await cases.fast("fast retransmit, yield at every order frame", [(k / 32, yield_delays[0]) for k in range(1, 32)])
+    await cases.acknowledged("fast retransmit acknowledged after a yield", yield_delays[0])
     await cases.rto("RTO, no yield", [])
     await cases.rto("RTO, one yield", [(0.5, yield_delays[0])])
     await cases.rto("RTO, three yields", [(0.25, yield_delays[0]), (0.5, yield_delays[1]), (0.75, yield_delays[2])])
@@ -131,8 +167,8 @@ async def run(dut, name, speed_25g, seed, tx_phase=0):
     rows = check.judge()
     fast_count = await tb.counter("fast_retransmit")
     expiries = await tb.counter("rto_expiry")
-    if fast_count != 9:
-        tb.error(f"fast_retransmit counted {fast_count}, 9 expected")
+    if fast_count != 11 + len(LONG_DELAYS):
+        tb.error(f"fast_retransmit counted {fast_count}, {11 + len(LONG_DELAYS)} expected")
     if expiries < 3:
         tb.error(f"rto_expiry counted {expiries}, at least 3 expected")
     tb.cover(f"retransmission past its bound after a yield {tb.results['speed']}")
@@ -140,7 +176,7 @@ async def run(dut, name, speed_25g, seed, tx_phase=0):
               starts_given_back=fix.given_back, fast_retransmit=fast_count, rto_expiry=expiries, **check.figures,
               retrans_wait_max=max(r["wait_from_due_max"] for r in rows),
               retrans_past_bound_max=max(r["past_bound_by"] for r in rows))
-    tb.check_streams()
+    tb.check_streams(sessions=[s for s in range(24) if s not in cases.excluded])
     tb.finish()
 
 
