@@ -59,6 +59,8 @@ async def run_rm1(dut, speed_25g):
     expect(bench, summary["gap_markers"] == 0, f"{summary['gap_markers']} gap markers")
     expect(bench, not bench.requests, f"requests {[(r['seq'], r['count']) for r in bench.requests]}")
     expect(bench, counters["DECIDE_GAP_OPEN"] == 0, f"DECIDE_GAP_OPEN {counters['DECIDE_GAP_OPEN']}")
+    if not bench.errors:
+        bench.cover("held chain made the front chain")
     bench.finish()
 
 
@@ -101,6 +103,8 @@ async def run_rm2(dut, speed_25g):
     expect(bench, not bench.requests, f"{len(bench.requests)} requests")
     expect(bench, counters["DECIDE_NOT_ADJACENT"] == 0, f"DECIDE_NOT_ADJACENT {counters['DECIDE_NOT_ADJACENT']}")
     expect(bench, counters["DECIDE_STORE"] >= 3, f"DECIDE_STORE {counters['DECIDE_STORE']}, 3 copies meant to be stored")
+    if not bench.errors:
+        bench.cover("front chain extended above expected")
     bench.finish()
 
 
@@ -127,6 +131,8 @@ async def run_rm3(dut, speed_25g):
     expect(bench, board.gaps[FEED] and board.gaps[FEED][0][:2] == (first, 4),
            f"gap markers {board.gaps[FEED]}, lost [{first}, {first + 4})")
     expect(bench, summary["cancelled_packets"] + summary["cancel_transfers"] >= 1, "the bad answer was not cancelled")
+    if not bench.errors:
+        bench.cover("copy freed inside the range in flight")
     bench.finish()
 
 

@@ -33,6 +33,8 @@ async def run_quota(dut, speed_25g):
            f"gap markers {board.gaps.get(0)}, only [{lost.seq}, {lost.last}) declared lost at the refusal")
     status = await bench.read(regs.IRQ_STATUS)
     expect(bench, status & regs.IRQ_STORE_FULL, f"IRQ_STATUS {status:#x} without STORE_FULL")
+    if counters["DECIDE_NO_CELLS"]:
+        bench.cover("store refusal at the quota")
     bench.finish()
 
 
@@ -62,6 +64,9 @@ async def run_full(dut, speed_25g):
     summary, counters = await finish(bench, board, feeds=range(5), allow_refused_gaps=True, quiet=30000)
     expect(bench, not board.gaps.get(4), f"feed 4 gap markers {board.gaps.get(4)} with the reserve free")
     bench.record(no_cells=counters["DECIDE_NO_CELLS"], gaps=summary["gap_markers"])
+    # Fewer free cells than the reserve and one more packet of 12 cells
+    if counters["DECIDE_NO_CELLS"] and free < 24:
+        bench.cover("store refusal with the store full")
     bench.finish()
 
 

@@ -2,9 +2,11 @@
 
 from . import regs
 from .scoreboard import Scoreboard
+from .stream import KIND_MESSAGE
 from .tb import CYCLES_PER_US, FeedBench
 
 FAST_TICK = 8 * 40          # a 40-cycle "microsecond" for tests that wait on the gap timers
+HEARTBEAT_SLACK = 200       # cycles from a heartbeat's end within which the message below it counts as due
 
 
 async def setup(dut, name, speed_25g=True, seed=1, skew_us=0.0, bring_up=None, **bench_args):
@@ -69,6 +71,7 @@ async def finish(bench, board, feeds=range(8), quiet=None, store_empty=True, all
     summary = board.check(feeds=feeds, gap_slack=gap_slack, allow_refused_gaps=allow_refused_gaps,
                           end_open=end_open, strict_requests=strict_requests and not dropped_good)
     summary["counters"] = {name: value for name, value in counters.items() if value}
+    cover_outcomes(bench, board, counters)
     summary["feed_state"] = {}
     for feed in feeds:
         state, expected = await bench.feed_state(feed)
@@ -80,6 +83,51 @@ async def finish(bench, board, feeds=range(8), quiet=None, store_empty=True, all
                     f"nor freed a good copy")
     bench.record(summary=summary, cycles=bench.cycle)
     return summary, counters
+
+
+# Cover points shown by a block counter, each with the counters that must all have moved
+COUNTER_POINTS = {
+    "cut-through copy cancelled and standby copy used": ("DECIDE_BAD_PACKET", "DECIDE_STANDBY_USED"),
+    "held chain joined by the front chain": ("DECIDE_CHAIN_JOIN",),
+    "stored packet fitting no chain": ("DECIDE_NOT_ADJACENT",),
+    "gap declared lost": ("DECIDE_GAP_LOST",),
+    "session mismatch": ("DECIDE_SESSION_MISMATCH",),
+    "session end": ("DECIDE_SESSION_END",),
+    "malformed packet": ("OUT_MALFORMED",),
+}
+
+
+def cover_outcomes(bench, board, counters):
+    """Cover points of the test plan that the counters and the stream show at the end of a test."""
+    for name, needed in COUNTER_POINTS.items():
+        if all(counters[counter] for counter in needed):
+            bench.cover(name, min(counters[counter] for counter in needed))
+    if board.assembler.empty_bad_ends:
+        bench.cover("cancel transfer with no open message", board.assembler.empty_bad_ends)
+
+    # A heartbeat was above expected when the message just below it was delivered or marked lost
+    # well after the heartbeat's first good copy ended.
+    delivered = {}
+    gaps = []
+    for item in board.assembler.kept():
+        if item.kind == KIND_MESSAGE:
+            delivered.setdefault((item.feed, item.seq), item.cycle)
+        elif item.count:
+            gaps.append(item)
+
+    def settled(feed, seq):
+        cycles = [item.cycle for item in gaps if item.feed == feed and item.seq <= seq < item.seq + item.count]
+        if (feed, seq) in delivered:
+            cycles.append(delivered[(feed, seq)])
+        return min(cycles, default=None)
+
+    for packet, sent in bench.publisher.records:
+        if not packet.heartbeat:
+            continue
+        ends = [record.end_cycle for record in sent if record is not None and record.good]
+        below = settled(packet.feed, packet.seq - 1) if ends else None
+        if below is not None and below > min(ends) + HEARTBEAT_SLACK:
+            bench.cover("heartbeat above expected")
 
 
 def expect(bench, condition, text):

@@ -1,5 +1,7 @@
 """Top-level testbench of the feed handler: gearboxes, exchange, server, strategy, host and registers."""
 
+import collections
+import json
 import logging
 import os
 import random
@@ -22,6 +24,8 @@ IDLE_BLOCK = pcs.pack_block(pcs.SYNC_CTRL, pcs.BT_CTRL)
 BLOCK_MASK = (1 << 66) - 1
 LINES = 2
 FEEDS = 8
+COMMAND_NAMES = {regs.CMD_ENABLE: "ENABLE", regs.CMD_DISABLE: "DISABLE", regs.CMD_SET_EXPECTED: "SET_EXPECTED",
+                 regs.CMD_LEARN: "LEARN"}
 
 
 class CheckError(AssertionError):
@@ -94,6 +98,9 @@ class FeedBench:
         self.axi_read_busy = False
         self.access_after_reset = None
         self.check_tx = True
+        self.request_line = 0
+        self.last_request = {}
+        self.cover_hits = collections.Counter()
         for monitor in self.monitors:
             monitor.on_frame.append(self._tx_frame)
         self.h = {name: getattr(dut, name) for name in (
@@ -109,6 +116,10 @@ class FeedBench:
         self.errors.append((self.cycle, text))
         if len(self.errors) <= 50:
             self.log.error("cycle %d: %s", self.cycle, text)
+
+    def cover(self, name, count=1):
+        """Count a hit of a test-plan cover point."""
+        self.cover_hits[name] += count
 
     def record(self, **values):
         self.results.update(values)
@@ -300,7 +311,22 @@ class FeedBench:
             request = None
         if request is not None and request["dst_port"] == ex.SERVER_PORT:
             self.requests.append(dict(request, line=line, cycle=cycle))
+            self._cover_request(request, line)
             self.server.on_request(request, line, cycle)
+
+    def _cover_request(self, request, line):
+        feed = self.exchange.feed_by_session(request["session"])
+        key = None if feed is None else feed.index
+        previous = self.last_request.get(key)
+        if previous is not None and previous[0] == request["seq"] and previous[1] != line:
+            self.cover("request retry on the other line")
+        self.last_request[key] = (request["seq"], line)
+        if line != self.request_line:
+            driver = self.drivers[self.request_line]
+            if driver.garbage:
+                self.cover("request line in local fault")
+            elif driver.fault == "remote":
+                self.cover("request line in remote fault")
 
     # registers
     async def write(self, address, value, limit=2000, first=False):
@@ -385,6 +411,8 @@ class FeedBench:
         return state, expected
 
     async def command(self, feed, code, value=0, wait=True):
+        if self.lines_busy():
+            self.cover(f"{COMMAND_NAMES.get(code, code)} in mid-traffic")
         await self.write(regs.CMD_VALUE_LO, value & 0xFFFFFFFF)
         await self.write(regs.CMD_VALUE_HI, value >> 32)
         await self.write(regs.CMD, code | feed << regs.CMD_FEED_SHIFT)
@@ -485,8 +513,23 @@ class FeedBench:
             if task is not None and not task.done():
                 task.cancel()
 
+    def cover_traffic(self):
+        """Cover points seen in the traffic as a whole, counted once the test ends."""
+        if self.stream.stalls:
+            self.cover("tready low with a transfer waiting", self.stream.stalls)
+        for _, sent in self.publisher.records:
+            starts = [record.block_cycles[0] for record in sent if record is not None and record.block_cycles]
+            if len(starts) == LINES and abs(starts[0] - starts[1]) <= 4:
+                self.cover(f"copies of one packet offset by {abs(starts[0] - starts[1])} cycles")
+
+    def write_cover_points(self):
+        with open(os.path.join(build_dir(), f"{self.name}_cover_points.json"), "w", encoding="utf-8") as handle:
+            json.dump(dict(sorted(self.cover_hits.items())), handle, indent=1)
+
     def finish(self):
         self.stop()
+        self.cover_traffic()
+        self.write_cover_points()
         for monitor in self.monitors:
             for cycle, text in monitor.errors:
                 self.errors.append((cycle, text))
