@@ -1,19 +1,36 @@
 #!/usr/bin/env bash
-# Run every formal proof task; usage: formal/run_formal.sh [build folder]
+# Run the formal proof tasks; usage: formal/run_formal.sh [build folder] [proof ...]
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$(mkdir -p "${1:-$root/build/formal}" && cd "${1:-$root/build/formal}" && pwd)
+shift $(($# > 0 ? 1 : 0))
 command -v sby > /dev/null || {
   echo "sby not found"
   echo "0 passed, 1 failed"
   exit 1
 }
 
+# Proofs named on the command line, or every proof. A name without its
+# folder fails rather than leaving its tasks out.
+declare -a sby_files
+if (($# == 0)); then
+  sby_files=("$root"/formal/*/*.sby)
+else
+  for proof in "$@"; do
+    if [[ ! -f $root/formal/$proof/$proof.sby ]]; then
+      echo "no proof $proof (formal/$proof/$proof.sby)"
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
+    sby_files+=("$root/formal/$proof/$proof.sby")
+  done
+fi
+
 # Every task of every .sby file runs in its own folder, up to one per core
 jobs_max=${FORMAL_JOBS:-$(nproc)}
 declare -a names
-for sby_file in "$root"/formal/*/*.sby; do
+for sby_file in "${sby_files[@]}"; do
   proof=$(basename "$sby_file" .sby)
   # A task line may carry tags after the task name
   tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$/d;p}' "$sby_file" | awk '{print $1}')
