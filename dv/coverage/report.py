@@ -261,6 +261,10 @@ def listed_points(block):
     return set(re.findall(r"``([^`]+)``", path.read_text()))
 
 
+def folder_block(folder):
+    return "feed" if folder.startswith("dv/feed/") else "engine"
+
+
 def full_run(block, folders):
     """Every test folder of the block ran, as in make coverage without TESTS."""
     expected = set()
@@ -302,8 +306,8 @@ def main():
     parser.add_argument("--build", default="build/coverage", help="coverage build folder")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     parser.add_argument("--block", action="append", choices=sorted(BLOCKS),
-                        help="judge only this block, for a run of its folders alone "
-                             "(may be given twice; default both)")
+                        help="judge only this block (may be given twice; default every block "
+                             "with a test folder in the run)")
     arguments = parser.parse_args()
     judged = arguments.block or list(BLOCKS)
 
@@ -316,6 +320,8 @@ def main():
             raise Failure(f"no run summary {summary}")
         exclusions = read_exclusions()
         coverage_files, test_count, folders = check_runs(summary, problems)
+        if not arguments.block:
+            judged = [block for block in BLOCKS if any(folder_block(f) == block for f in folders)]
         if not coverage_files:
             raise Failure("no coverage file")
 
