@@ -144,10 +144,12 @@ def code_lines(path):
         yield number, text
 
 
-def mutate(text):
-    """First operator of the fixed list that changes the line, and the new line."""
+def mutate(text, only=None):
+    """First operator of the fixed list (or the one named) that changes the line, and the new line."""
     code, marker, comment = text.partition("//")
     for name, pattern, replacement in OPERATORS:
+        if only and name != only:
+            continue
         new, count = re.subn(pattern, replacement, code, count=1)
         if count and new != code:
             return name, new + marker + comment
@@ -221,6 +223,63 @@ def shuf(items, count, seed):
     return out.stdout.split()
 
 
+def chosen(pool, requests):
+    """Rows at named lines, for faults in code that a draw would reach only by chance.
+
+    The line must be a candidate that no row names yet, and the operator one of
+    the fixed list.
+    """
+    by_key = {row["key"]: row for row in pool}
+    names = [name for name, _, _ in OPERATORS]
+    rows = []
+    for request in requests:
+        file, _, rest = request.partition(":")
+        number, _, operator = rest.partition(":")
+        row = by_key.get(f"{file}:{number}")
+        if row is None:
+            print(f"{file}:{number} is not a free candidate line", file=sys.stderr)
+            return None
+        if operator:
+            if operator not in names:
+                print(f"{operator} is not on the operator list", file=sys.stderr)
+                return None
+            _, new = mutate(row["old"], operator)
+            if new is None:
+                print(f"{operator} does not change {file}:{number}", file=sys.stderr)
+                return None
+            row = dict(row, operator=operator, new=new.strip(), kind=kind_of(row["old"], operator))
+        rows.append(row)
+    return rows
+
+
+def retire(table, existing, names):
+    """Rows leave the table only when their fault does not build or their line is gone."""
+    leaving = [row for row in existing if row["id"] in names]
+    unknown = set(names) - {row["id"] for row in leaving}
+    if unknown:
+        print(f"no rows {', '.join(sorted(unknown))} in {table.name}", file=sys.stderr)
+        return 1
+    staying = [row for row in leaving if row["status"] not in ("line gone", "no build")]
+    if staying:
+        print(f"{', '.join(row['id'] for row in staying)} did not end line gone or no build "
+              f"in the last run, so they stay", file=sys.stderr)
+        return 1
+    fresh = not RETIRED.exists()
+    with RETIRED.open("a", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS[:-2] + ["reason"], lineterminator="\n",
+                                extrasaction="ignore")
+        if fresh:
+            writer.writeheader()
+        for row in leaving:
+            writer.writerow(dict(row, reason=row["status"]))
+    with table.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(row for row in existing if row["id"] not in names)
+    print(f"{len(leaving)} rows retired, {len(existing) - len(leaving)} in {table.name}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
@@ -229,6 +288,11 @@ def main():
                         help="rows the table should hold, half of them control")
     parser.add_argument("--seed", help="default: the block's own seed")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    parser.add_argument("--line", action="append", default=[], metavar="FILE:LINE[:OPERATOR]",
+                        help="add a row at this candidate line instead of drawing, with the named "
+                             "operator of the fixed list or the first that changes the line")
+    parser.add_argument("--retire", action="append", default=[], metavar="ID",
+                        help="move a row whose last run gave line gone or no build to the retired list")
     args = parser.parse_args()
     block = BLOCKS[args.block]
     args.table = args.table or block.table
@@ -256,9 +320,17 @@ def main():
         print(f"{len(pool)} candidates, {sum(r['kind'] == 'control' for r in pool)} control")
         return 0
 
+    if args.retire:
+        return retire(args.table, existing, args.retire)
+
     # Later draws only add rows, and they top up each half to its share
     added = []
-    for kind, share in (("control", args.total // 2), ("data", args.total - args.total // 2)):
+    if args.line:
+        added = chosen(pool, args.line)
+        if added is None:
+            return 1
+    for kind, share in () if args.line else (("control", args.total // 2),
+                                               ("data", args.total - args.total // 2)):
         wanted = share - sum(row["kind"] == kind for row in existing)
         by_key = {row["key"]: row for row in pool if row["kind"] == kind}
         picked = shuf(sorted(by_key), wanted, f"{args.seed}-{kind}")

@@ -16,8 +16,6 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-RETIRED = ROOT / "dv" / "mutants" / "retired.csv"
-RETIRED_FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "reason"]
 # Table, unit test folders and known-issues list of each block
 BLOCKS = {
     "engine": (ROOT / "dv" / "mutants" / "mutants.csv", "dv/unit",
@@ -353,17 +351,6 @@ def read_table(path):
         return list(csv.DictReader(handle))
 
 
-def retire(row, reason):
-    """A row that leaves the table is kept on the retired list, so its name is never drawn again."""
-    fresh = not RETIRED.exists()
-    with open(RETIRED, "a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=RETIRED_FIELDS, lineterminator="\n",
-                                extrasaction="ignore")
-        if fresh:
-            writer.writeheader()
-        writer.writerow(dict(row, reason=reason))
-
-
 def write_table(path, rows):
     with path.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
@@ -430,9 +417,6 @@ def main():
         if row["unit"] in broken:
             status = "not judged"
         counts[status] = counts.get(status, 0) + 1
-        if status in ("line gone", "no build"):
-            retire(row, status)
-            continue
         unkilled += status != "killed"
         if status == "not judged":
             kept.append(row)
@@ -441,7 +425,7 @@ def main():
             status = row["status"]
         elif status == "survived" and campaign.is_known(row["id"]):
             status = "survived, known issue"
-        elif status in ("survived", "timeout", "error"):
+        elif status in ("survived", "timeout", "error", "line gone", "no build"):
             failures += 1
         row["status"] = status
         row["test"] = test
@@ -454,6 +438,11 @@ def main():
                                         for status in sorted(set(shares))))
     print(", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
     print(f"run time {time.monotonic() - started:.0f} s")
+    # A row that no longer applies stays until it is moved to its code or retired
+    for row in kept:
+        if row["id"] in outcomes and row["status"] in ("line gone", "no build"):
+            print(f"{row['id']} {row['file']}: {row['status']}, re-target the row at the same fault "
+                  f"or retire it with draw.py --retire")
     waived = [row["id"] for row in kept if row["status"].startswith("waived:")]
     if len(waived) > MAX_WAIVED:
         print(f"{len(waived)} rows are waived ({', '.join(waived)}), at most {MAX_WAIVED} may be")
