@@ -14,7 +14,7 @@ for test-plan cover points that were not hit, named as ``name`` or
 Failing tests and surviving faults
 ----------------------------------
 
-No planted fault survived the last mutation run, and no test fails.
+No planted fault survived the last mutation run, and no test is known to fail.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -97,12 +97,20 @@ Features not built and weaknesses
        length sets it. The engine sets it for a frame for the host dropped
        at the FIFO and not for ``host_tx_drop``. test_rules_host checks the
        first and records the second.
+   * - Wait of a host frame behind another
+     - The host frame's wait age starts when the frame before it ends on
+       the line, not when the frame is complete in the FIFO. Measured from
+       completion, a frame queued behind another can start up to the length
+       of the frame before it later than ``HOST_BOUND`` plus one frame. The
+       specification does not say when a host frame's wait starts. This
+       comes from reading the code, and no test measures it.
    * - Release cycle of a late miss or missing commit
      - The specification gives the cycle from which cells released by an
        abort count as free, but not for the cells of an order aborted by a
        late miss (``LATE_MISS``) or a missing commit (``NO_COMMIT``). The
-       engine releases them in the same way, and no test checks an arm in
-       the cycle after such an abort.
+       engine releases them in the same way: test_arm_after_miss_release
+       holds arms from the cycle before the error block's load to two
+       cycles after it to the abort rule, at both speeds, and passes.
    * - Order tag of the pool copy after a replaced order
      - The pool copy unit tells the blocks of two orders apart by a one-bit
        tag. When a dropped order is replaced by the next one in the same

@@ -423,7 +423,8 @@ applied between packets, once nothing of the feed is being cut through.
      - The feed takes packets. Clears the ended state.
    * - ``DISABLE``
      - The feed takes no packets. Its stored packets are freed and its gap
-       closed without a marker.
+       closed without a marker. A ``LEARN`` that waits stays in force, so
+       after ``ENABLE`` the first data packet still sets ``expected``.
    * - ``SET_EXPECTED``
      - ``expected`` takes the value of ``CMD_VALUE``. Stored packets are freed
        and the gap closed without a marker. It ends a ``LEARN`` that waits.
@@ -435,6 +436,16 @@ applied between packets, once nothing of the feed is being cut through.
        cut through that ends bad lets the next one set ``expected`` again.
        Stored packets, and packets still being stored when the command is
        applied, are freed and the gap closed without a marker.
+
+``DISABLE``, ``SET_EXPECTED`` and ``LEARN`` also free the stored packets that
+the output has been given for the feed. A chain of them being read stops at
+the end of the packet being read, and the feed's chains and gap markers still
+waiting for the output are dropped. From then on the strategy gets only what
+had left the store, at most the 2 KiB output FIFO and that packet.
+``COMMAND_PENDING`` stays set until the output has stopped the chain or has
+reached the first of the feed's waiting chains and markers. After ``DISABLE``,
+``expected`` is the first message the output did not deliver, so a feed that
+is enabled again goes on from there.
 
 Host ports
 ----------

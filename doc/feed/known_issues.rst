@@ -63,6 +63,17 @@ Targets and checks not met or not run
        not decide its step within 10 minutes with either solver, and PDR did
        not converge. The simulation assertions of the same properties run in
        every store test.
+   * - Output unit figures after the flush was added
+     - The output unit's Verilator runs, its line and branch coverage and
+       its synthesis alone (design document, Results) were not run again
+       after the flush logic and its unit test test_flush_stops_chain were
+       added. Only the simulator runs of make test were.
+   * - make model on a loaded machine
+     - The decision-pipeline model's ``shapes`` run explores 1,164,696
+       states. With a load of about 25 on eight cores it took 727 s, past the
+       limit of 600 s that make model gives each run, so make model failed
+       there although the run, started again alone, ended with no error. The
+       other two pipeline runs took 283 s and 94 s on the same machine.
    * - Per-feed delivery proof
      - The proof that a feed's good delivered sequence numbers never go
        backwards or skip without a gap marker is not written. The top-level
@@ -87,12 +98,6 @@ Features not built and weaknesses
        by a later packet, heartbeat or session end. If it is the last packet
        of a feed and none of these follows, the stream stops before it with
        no gap marker.
-   * - Route answer at its limit
-     - The worst-case route answer comes exactly 12 cycles after the request
-       (an earlier event of the feed, the other line's request for the same
-       feed first, then a store grant), which the parser's delay FIFO of 16
-       words holds with one word to spare. The parser and decision checkers
-       assert both limits.
    * - Feed state while a session end drains
      - Between a session end and its marker each gap is declared lost through
        the gap timer loaded with zero, and the marker itself goes out through
@@ -105,6 +110,37 @@ Features not built and weaknesses
        follows the feed's held and front chains, so while the strategy holds
        ``tready`` low with the output full, ``COMMAND_PENDING`` stays set and
        a ``DISABLE`` does not free the chains.
+   * - Decision budget at the line rate
+     - One feed that carries every shortest packet on both lines at 25G
+       needs up to five decisions per packet time of 10.75 cycles, and gets
+       5.4 with decisions two cycles apart, a margin of about 8%. The depth
+       of four store records a line comes from the wait budget in the
+       decision unit's design, not from a proof. The checker asserts that
+       they never overflow, and the line-rate unit tests reach the case with
+       skews of -60 to 60 cycles, but other mixes (several feeds with chains
+       and timers at once) are exercised only by the random tests.
+   * - Stored pulses held for a delivery
+     - While any feed has a front chain to deliver, the stored pulses of
+       every feed wait until the chain queue has drained and the delivery
+       has gone, about 12 cycles at most. This delays other feeds' stored
+       packets by that much. The hold rests on reasoning: the line-rate unit
+       tests also pass with it removed, so no test shows the delivery
+       starving without it.
+   * - A packet being stored when ``SET_EXPECTED`` is applied
+     - A packet of the feed that was routed to the store before the command
+       and ends after it is not freed with the feed's stored packets. It is
+       judged at its end against the new ``expected`` like any stored packet,
+       so it can start the front or held chain, and one above the new value
+       opens a gap that is requested. The same happens after ``LEARN`` when
+       the learned packet is cut through and its good verdict is taken
+       before the stored packet's end, which the interface specification's
+       LEARN row does not allow. Every message then delivered is still the
+       exchange's message at its sequence number, in order.
+   * - Session end below what was delivered
+     - A good session-end packet whose sequence number is below ``expected``
+       is sent as it is. The feed ends at once, and its marker carries that
+       sequence number although the strategy already has messages at and
+       above it, so markers and messages of the feed are out of order.
    * - Heartbeats while learning
      - A heartbeat that arrives while a feed learns its ``expected`` is
        judged against the old value and can open a gap that the first good
@@ -135,6 +171,19 @@ Features not built and weaknesses
        request. If the server ignores every try, the gap marker covers a
        message that a line delivered, where the plan's random-run target
        asks for markers only where neither line nor the server delivered.
+   * - Stale chains behind another feed's chain
+     - After ``DISABLE``, ``SET_EXPECTED`` or ``LEARN`` the feed's chains
+       that still wait in the output's command queues are freed only when
+       the output reaches them. Behind another feed's chain that the
+       strategy reads slowly they keep their cells in ``FEED_CELLS`` and
+       count against the quota, and when nothing of the feed was being read
+       ``COMMAND_PENDING`` also stays set until then, because the first of
+       them tells where the feed's stream stopped.
+   * - Session end queued before a host command
+     - A session-end marker of the feed that waits in the output queue when
+       ``DISABLE``, ``SET_EXPECTED`` or ``LEARN`` is applied still reaches
+       the strategy after the command. Only chains and gap markers are
+       dropped.
    * - Session mismatch on a damaged packet
      - The session is compared at the header, before the packet's verdict.
        A copy whose session bytes were damaged on the line counts as a

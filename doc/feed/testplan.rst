@@ -192,6 +192,14 @@ on the gap timers.
        read once ``COMMAND_PENDING`` has cleared, since ``BUSY`` clears when
        the command is taken and not when it is applied. A ``LEARN`` may land
        on the next due message, so its jump is accepted and not required.
+   * - ``test_chain_stop``
+     - ``DISABLE`` at 25G, ``SET_EXPECTED`` at 25G and ``LEARN`` at 10G while
+       the output reads a front chain of about 120 cells at one transfer in
+       four: at most the 2 KiB output FIFO and one packet of message bytes
+       after the command is taken, at most the FIFO after
+       ``COMMAND_PENDING`` clears, ``FEED_CELLS`` 0 within 2,000 cycles, and
+       the feed goes on from where its stream stopped or from the new
+       ``expected``.
    * - ``test_learn_stored``
      - Feed 1 fills the output with ``tready`` low, then ``LEARN`` on idle
        feed 0 (``FEED_STATE`` 0x5) and two packets of feed 0 above
@@ -206,11 +214,11 @@ on the gap timers.
        The strategy then takes one transfer in four cycles, and once 12
        messages of the chain are out the host sends ``DISABLE``,
        ``SET_EXPECTED`` 1,000 ahead or ``LEARN``, followed by new packets
-       above the chain except after ``DISABLE``. After the command no more
-       of the chain may come out than had left the store, the output FIFO
-       of 2 KiB and the packet being read, ``FEED_CELLS`` is 0 within 2,000
-       cycles, and the stream moves to the commanded or learned sequence
-       number.
+       above the chain except after ``DISABLE``. From the write of ``CMD``
+       on, no more of the chain may come out than had left the store, the
+       output FIFO of 2 KiB and the packet being read, ``FEED_CELLS`` is 0
+       within 2,000 cycles, and the stream moves to the commanded or learned
+       sequence number.
    * - ``test_malformed``
      - A good packet on both lines whose last block runs past the payload,
        whose last block is missing, or with bytes after its last block: the
@@ -241,10 +249,12 @@ on the gap timers.
      - One feed at the line rate on both lines, line B 0 to 60 cycles behind
        or ahead of A and drawn again every 60 packets, so that the trailing
        copy is often stored as the standby copy: packets of one message of
-       0 to 40 bytes, and packets of 1 to 7 messages of 40 bytes. Then A's
-       copy of every third packet with a bad UDP checksum and B's good copy
-       one block behind, each followed by packets of 4 and 1 messages on both
-       lines. Every message once, no gap marker, request or store refusal,
+       0 to 40 bytes, and packets of 1 to 7 messages of 40 bytes. Then 100
+       groups, each starting on an idle feed: A's copy of a packet with a
+       bad UDP checksum and B's good copy one block behind, followed on both
+       lines by packets of 4 and 1 messages of 40 bytes and 6 packets of one
+       message of 0 to 40 bytes. Every message once, every bad copy cut
+       through and cancelled, no gap marker, request or store refusal,
        ``STORE_FREE`` back to 512, and no assertion.
    * - ``test_backpressure``
      - Random and fixed ``tready`` patterns with losses on A.

@@ -1,5 +1,6 @@
 """Feed rules of the decision unit as a transaction model, and the port layouts."""
 
+from collections import deque
 from dataclasses import dataclass, field
 
 FEEDS = 8
@@ -48,6 +49,8 @@ CHAIN = Layout(("valid", 1), ("op", 1), ("feed", 3), ("first_cell", 9), ("last_c
 OUT_CMD = Layout(("valid", 1), ("op", 2), ("line", 1), ("feed", 3), ("seq", 64), ("count", 64),
                  ("head", 9), ("tail", 9), ("cells", 10), ("words", 9))
 OUT_STATUS = Layout(("cut_ready", 1), ("fifo_free", 9))
+OUT_FLUSH = Layout(("valid", 1), ("feed", 3), ("queued", 3))
+OUT_RESUME = Layout(("valid", 1), ("feed", 3), ("seq", 64))
 REQUEST = Layout(("valid", 1), ("feed", 3), ("seq", 64), ("count", 16), ("attempt", 4))
 HOST_CMD = Layout(("valid", 1), ("cmd", 3), ("feed", 3), ("value", 64))
 STATE = Layout(("mismatch", 1), ("enabled", 1), ("ended", 1), ("learning", 1),
@@ -128,7 +131,8 @@ class RuleModel:
     def __init__(self, request_max=1000, request_tries=3):
         self.feeds = [Feed() for _ in range(FEEDS)]
         self.records = [None] * LINES
-        self.store_records = [None] * LINES
+        # STORE packets of each line from their verdict to their stored pulse, oldest first
+        self.store_records = [deque() for _ in range(LINES)]
         self.request_max = request_max
         self.request_tries = request_tries
         self.counts = dict.fromkeys(EVENT_NAMES, 0)
@@ -204,7 +208,7 @@ class RuleModel:
         result = Outputs()
         state = self.feeds[record.feed]
         if record.route == STORE:
-            self.store_records[line] = record
+            self.store_records[line].append(record)
             return result
         if record.route == CUT:
             state.in_flight = False
@@ -254,8 +258,7 @@ class RuleModel:
         return result
 
     def stored(self, line, head, good):
-        record = self.store_records[line]
-        self.store_records[line] = None
+        record = self.store_records[line].popleft()
         result = Outputs()
         if not good:
             return result
@@ -408,7 +411,7 @@ class RuleModel:
 
     def readback(self, feed):
         state = self.feeds[feed]
-        return dict(enabled=int(state.enabled), ended=int(state.ended),
+        return dict(enabled=int(state.enabled and not state.ended), ended=int(state.ended),
                     learning=int(state.learning), in_flight=int(state.in_flight),
                     front=int(state.front is not None), held=int(state.held is not None),
                     standby=int(state.standby is not None), gap=state.gap,

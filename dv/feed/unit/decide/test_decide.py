@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from decide_bench import CLOCK_PS, DecideBench, Packet
+from decide_bench import CLOCK_PS, DecideBench, LineRate, Packet
 from decide_model import (CMD_DISABLE, CMD_ENABLE, CMD_LEARN, CMD_SET_EXPECTED, CUT, DATA, DROP,
                           END, EVENT_NAMES, FEEDS, GAP_NONE, GAP_REQUEST, GAP_WAIT, HEARTBEAT,
                           OUT_CHAIN, OUT_CUT, OUT_END, OUT_GAP, STORE, RuleModel)
@@ -448,6 +448,61 @@ async def test_session_end(dut):
     assert await run.send(0, Packet(7, 20, 2)) == CUT
     await bench.settle()
     run.compare()
+    bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_ended_feed_readback(dut):
+    """An ended feed takes no packets, so its readback shows ended and not enabled until ENABLE,
+    and DISABLE on an ended feed leaves it ended."""
+    bench, run = await start(dut)
+    await run.enable(7, 1)
+    assert await run.send(0, Packet(7, 1, 3)) == CUT
+    assert await run.send(1, Packet(7, 4, 0xFFFF, kind=END)) == DROP
+    await bench.settle()
+    run.compare()
+    state = bench.state(7)
+    assert (state["enabled"], state["ended"]) == (0, 1), f"ended feed reads {state}"
+    await run.host(7, CMD_DISABLE)
+    await bench.settle()
+    run.compare()
+    state = bench.state(7)
+    assert (state["enabled"], state["ended"]) == (0, 1), f"ended feed after DISABLE reads {state}"
+    await run.host(7, CMD_ENABLE)
+    await bench.settle()
+    run.compare()
+    state = bench.state(7)
+    assert (state["enabled"], state["ended"]) == (1, 0), f"feed enabled again reads {state}"
+    assert await run.send(0, Packet(7, 4, 2)) == CUT
+    await bench.settle()
+    run.compare()
+    bench.check_store_empty()
+
+
+@watchdog(60000)
+async def test_session_end_behind_full_output(dut):
+    """A session end's verdict while the output queue is full of other feeds' chains, followed on
+    its line by three more packets: every record is kept, and the marker goes once the output
+    takes commands again."""
+    bench, run = await start(dut)
+    for feed in (0, 1, 2, 3, 4, 6):
+        await run.enable(feed, 1)
+    bench.output.block_cut = True
+    bench.output.ready_chance = 0.0
+    for feed in range(4):
+        assert await run.send(1, Packet(feed, 1, 2)) == STORE
+    await bench.settle()
+    assert not bench.output.commands
+    assert await run.send(0, Packet(6, 1, 0xFFFF, kind=END)) == DROP
+    for _ in range(3):
+        assert await run.send(0, Packet(4, 1, 0, kind=HEARTBEAT)) == DROP
+    assert bench.state(6)["ended"] == 1
+    bench.output.ready_chance = 1.0
+    bench.output.block_cut = False
+    await bench.settle(200)
+    run.compare()
+    assert bench.strategy.ends[6] == [1]
+    assert bench.counts["decide_heartbeat"] == 3
     bench.check_store_empty()
 
 
@@ -931,3 +986,176 @@ async def test_route_before_previous_verdict(dut):
     assert not bench.requests
     assert not bench.strategy.gaps[0] and not bench.strategy.gaps[5]
     bench.check_store_empty()
+
+
+def short_stream(rng, feed, first, packets, message_bytes=None):
+    """Packets of one message of 0 to 40 bytes, or of 1 to 7 messages of 40 bytes."""
+    stream = []
+    seq = first
+    for _ in range(packets):
+        if message_bytes is None:
+            count, size = 1, rng.randint(0, 40)
+        else:
+            count, size = rng.randint(1, 7), message_bytes
+        stream.append((seq, count, 20 + count * (2 + size)))
+        seq += count
+    return stream
+
+
+async def line_rate_run(bench, stream, skew, speed_25g=True, damaged=(), seed=1):
+    """Both lines carry the stream at the line rate, line B skew cycles behind line A (ahead when
+    negative). Packets in damaged are bad on line A. Every message must come out once and in
+    order, with no gap marker and no request, and the store must end empty."""
+    rng = random.Random(seed)
+    feed = 0
+    lines = []
+    for line in (0, 1):
+        packets = [Packet(feed, seq, count, length=length, good=not (line == 0 and seq in damaged))
+                   for seq, count, length in stream]
+        driver = LineRate(bench, line, speed_25g, random.Random(rng.random()))
+        start = bench.cycle + 4 + max(0, skew if line == 1 else -skew)
+        lines.append((driver, cocotb.start_soon(driver.run(packets, start))))
+    for _, task in lines:
+        await task
+    await bench.settle(200)
+    final = stream[-1][0] + stream[-1][1]
+    assert bench.strategy.next[feed] == final, \
+        f"skew {skew}: strategy at {bench.strategy.next[feed]}, exchange sent up to {final}"
+    assert not bench.strategy.gaps[feed], f"skew {skew}: gap markers {bench.strategy.gaps[feed]}"
+    assert not bench.requests, f"skew {skew}: requests {bench.requests}"
+    assert bench.state(feed)["in_flight"] == 0
+    bench.check_store_empty()
+    return max(max(driver.waits) for driver, _ in lines)
+
+
+@watchdog(400000)
+async def test_line_rate_short_packets_25g(dut):
+    """Short packets back to back on both lines at 25G for one feed, line B up to 60 cycles behind
+    or ahead, so that one copy of each range is cut through or stored and the other is stored."""
+    bench, run = await start(dut, gap_wait=2000, request_wait=2000)
+    rng = random.Random(25)
+    seq = 1
+    await run.enable(0, seq)
+    for skew in (0, 1, 5, 13, 30, 60, -3, -11, -60):
+        for message_bytes in (None, 40):
+            stream = short_stream(rng, 0, seq, 60, message_bytes)
+            wait = await line_rate_run(bench, stream, skew, seed=rng.random())
+            seq = stream[-1][0] + stream[-1][1]
+            dut._log.info("skew %d, messages %s: longest route answer %d cycles", skew,
+                          message_bytes, wait)
+    dut._log.info("counts %s", {name: value for name, value in bench.counts.items() if value})
+
+
+@watchdog(400000)
+async def test_line_rate_short_packets_10g(dut):
+    """The same at 10G, where a beat comes on two cycles in five."""
+    bench, run = await start(dut, gap_wait=4000, request_wait=4000)
+    rng = random.Random(10)
+    seq = 1
+    await run.enable(0, seq)
+    for skew in (0, 2, 27, 60, -5, -60):
+        stream = short_stream(rng, 0, seq, 40)
+        await line_rate_run(bench, stream, skew, speed_25g=False, seed=rng.random())
+        seq = stream[-1][0] + stream[-1][1]
+
+
+@watchdog(400000)
+async def test_line_rate_damaged_cut_copy(dut):
+    """Line A's copy of a range is cut through and ends bad, line B's good copy one cycle behind
+    takes its place, and short packets follow on both lines at the line rate. The pattern repeats
+    with other skews and with damaged copies among the short packets."""
+    bench, run = await start(dut, gap_wait=2000, request_wait=2000)
+    rng = random.Random(72)
+    seq = 72
+    await run.enable(0, seq)
+    for skew in (1, 1, 2, 5, 13, -1, -4):
+        stream = [(seq, 2, 20 + 2 * 42), (seq + 2, 4, 20 + 4 * 42), (seq + 6, 1, 20 + 42)]
+        stream += short_stream(rng, 0, seq + 7, 40)
+        damaged = {seq} | {first for first, _, _ in stream[3:] if rng.random() < 0.15}
+        await line_rate_run(bench, stream, skew, damaged=damaged, seed=rng.random())
+        seq = stream[-1][0] + stream[-1][1]
+    assert bench.counts["decide_bad_packet"] >= 1
+
+
+@watchdog(60000)
+async def test_host_command_flushes_output(dut):
+    """SET_EXPECTED and DISABLE with three CHAIN commands of the feed queued flush them, and stay pending
+    until the output answers. DISABLE then moves expected back to where the stream stopped."""
+    bench, run = await start(dut)
+    for command, value in ((CMD_SET_EXPECTED, 100), (CMD_DISABLE, 0)):
+        await run.enable(0, 1)
+        bench.output.block_cut = True
+        bench.output.ready_chance = 0.0
+        for seq in (1, 4, 7):
+            assert await run.send(0, Packet(0, seq, 3)) == STORE
+        await bench.settle()
+        assert bench.state(0)["front"] == 0
+        assert bench.state(0)["expected"] == 10
+        taken = len(bench.output.commands)
+
+        # The answer waits for the output to reach the first of the stale chains
+        bench.output.flush_delay = 30
+        bench.output.flushes.clear()
+        bench.host(0, command, value)
+        while not bench.output.flushes:
+            await bench.cycles(1)
+        flush_cycle, feed, queued = bench.output.flushes[0]
+        assert (feed, queued) == (0, 3), f"flush of feed {feed} counts {queued} queued chains, not 3"
+        await bench.cycles(60)
+        assert len(bench.output.commands) == taken, "the output took a command while not ready"
+        assert bench.state(0)["command_pending"] == 1, "command applied before the output stopped"
+        bench.output.ready_chance = 1.0
+        await bench.cycles(40)
+        assert bench.state(0)["command_pending"] == 0, "command still pending after the flush answer"
+        assert len(bench.output.stale_chains) == 3, f"{len(bench.output.stale_chains)} chains freed unread"
+        bench.output.stale_chains.clear()
+        run.take(run.model.host(0, command, value))
+        if command == CMD_SET_EXPECTED:
+            bench.strategy.next[0] = 100
+            assert bench.state(0)["expected"] == 100
+        else:
+            # Nothing of the three chains reached the strategy
+            assert bench.state(0)["expected"] == 1
+            assert bench.state(0)["enabled"] == 0
+            run.model.feeds[0].expected = run.model.feeds[0].claim_end = 1
+            await run.host(0, CMD_ENABLE)
+        bench.output.block_cut = False
+        await bench.settle()
+        bench.check_store_empty()
+        start_seq = bench.strategy.next[0]
+        assert await run.send(0, Packet(0, start_seq, 3)) == CUT
+        await bench.settle()
+        run.compare()
+        assert bench.strategy.next[0] == start_seq + 3
+        bench.check_store_empty()
+
+
+@watchdog(40000)
+async def test_host_command_flushes_gap(dut):
+    """A lost gap's GAP command and the CHAIN of the held chain behind it both wait in the output queue
+    when SET_EXPECTED comes: the flush counts both, and neither reaches the strategy."""
+    bench, run = await start(dut, gap_wait=100, request_tries=0)
+    await run.enable(0, 1)
+    bench.output.block_cut = True
+    bench.output.ready_chance = 0.0
+    assert await run.send(0, Packet(0, 5, 3)) == STORE
+    assert bench.state(0)["gap"] == GAP_WAIT
+    await run.timers(0, [100])
+    assert bench.state(0)["expected"] == 8
+    assert not bench.output.commands
+
+    bench.output.flushes.clear()
+    await run.host(0, CMD_SET_EXPECTED, 50)
+    assert bench.output.flushes[0][1:] == (0, 2), f"flush {bench.output.flushes[0]}, expected 2 queued"
+    bench.strategy.next[0] = 50
+    bench.output.ready_chance = 1.0
+    bench.output.block_cut = False
+    await bench.settle()
+    assert bench.state(0)["command_pending"] == 0
+    assert not bench.strategy.gaps[0], f"gap markers {bench.strategy.gaps[0]} reached the strategy"
+    assert len(bench.output.stale_chains) == 1
+    bench.check_store_empty()
+    assert await run.send(0, Packet(0, 50, 2)) == CUT
+    await bench.settle()
+    run.compare()
+    assert bench.strategy.next[0] == 52
