@@ -18,7 +18,12 @@ Run every proof with ``make formal``, which calls::
 
 The script runs each task of each ``.sby`` file in parallel, prints one line
 per task and ``N passed, N failed`` last, and exits non-zero unless every
-task reports PASS. A time-out, an error or an undecided proof counts as a
+task reports PASS. Proof folders named after the build folder run alone, for
+example the engine's two::
+
+    formal/run_formal.sh build/formal frame_termination tx_pool
+
+A name with no ``.sby`` file of that name in its folder fails the run. A time-out, an error or an undecided proof counts as a
 failure. The frame tasks are limited to five minutes and the pool tasks to
 thirty, which leaves room for a loaded machine.
 

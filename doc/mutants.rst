@@ -7,8 +7,9 @@ unit's RTL. These are deliberate test bugs: every fault is applied to a
 temporary copy of the repository and run there. The shipped RTL has no
 switch, define or parameter that turns a fault on.
 
-The run uses 30 faults, half of them in control logic. They are drawn once,
-and their table, ``dv/mutants/mutants.csv``, is committed before any run.
+The run uses 30 drawn faults, half of them in control logic, and 13 more at
+chosen lines of mended code (see Later runs). The 30 are drawn once, and the
+table, ``dv/mutants/mutants.csv``, is committed before any run of its rows.
 
 Drawing the faults
 ------------------
@@ -102,6 +103,14 @@ table and it tops up each half to its share of 30. It skips every line that a
 row already names, by line number or by text, and it numbers new rows past
 every name used so far, those on the retired list included.
 
+New logic that a draw would reach only by chance gets rows of its own at
+chosen lines. ``draw.py --line FILE:LINE[:OPERATOR]`` adds a row at a
+candidate line that no row names yet, with the named operator of the list
+above or else the first one that changes the line, and numbers it like a drawn
+row. We pick the operator that undoes what the new code does where the list
+has one. Such rows come on top of the 30 drawn ones and are listed under
+Results.
+
 The table
 ---------
 
@@ -128,12 +137,16 @@ The table
    * - ``status``
      - Outcome of the last run, see below
 
-A row leaves the table only when its fault does not build or its old text is
-gone from the file. A line that has moved but is still unique in its file
-keeps its row, and the run updates the line number. The run moves a row that
-leaves to ``dv/mutants/retired.csv``, with the reason in its last column, so
-that its name is never used again. RTL owners edit their lines freely: the
-table follows the code, never the other way round.
+A line that has moved but is still unique in its file keeps its row, and the
+run updates the line number. A row whose old text is gone from its file, or
+whose fault does not build, fails the run and stays in the table with that
+status. Where the code moved or was rewritten, the row is then pointed at the
+same fault in its new place. Otherwise it leaves the table with
+``draw.py --retire ID``, which takes only a row whose last run gave one of
+these two outcomes and moves it to ``dv/mutants/retired.csv`` with the outcome
+as its reason, so that its name is never used again, and a new draw tops the
+table up. RTL owners edit their lines freely: the table follows the code,
+never the other way round.
 
 Running
 -------
@@ -177,16 +190,17 @@ take at most 480 s of wall-clock time.
      - The unit's own tests fail on the baseline, so the row was not
        judged and keeps its earlier status.
    * - ``no build``, ``line gone``
-     - The fault does not compile, or its line has changed. The row leaves
-       the table.
+     - The fault does not compile, or its old text is no longer found once
+       in its file. The run fails, and the row stays until it is pointed at
+       its code again or retired.
 
 The script writes each outcome back into the table and ends with
 ``N passed, N failed``, where passed counts the killed faults and failed
 counts all others that stayed in the table. It exits non-zero when a survivor
 is not proved equivalent, not waived and not listed by its id in
 ``doc/known_issues.rst``, when any
-row timed out, gave an error or was not judged, or when more than two rows
-are waived.
+row timed out, gave an error, was not judged, did not build or no longer
+found its line, or when more than two rows are waived.
 
 A survivor is resolved by a new unit test that kills it, or by a proof that
 the fault is equivalent to the original line, made with eqy on the unit.
@@ -327,3 +341,51 @@ M22 at ``gft_rx_store.sv``. The line numbers of the rows whose lines moved
 within their file were brought up to date as well. ``python3
 dv/mutants/run.py --jobs 2`` on that RTL killed 29 rows and M20 survived as
 before, so every row is killed or proved equivalent. It took 561 s.
+
+The transmit mends for short host frames at 10G, an order armed beside a
+dropped order, a line written into a valid template and the abort release in
+the arm's checks changed the lines of M02, M12, M16 and M31, and lines above
+M03, M06, M15 and M34 moved. Each of these rows still finds its old text once
+in its file, so it keeps its fault at its new line. The mended code got 13
+rows of its own at chosen lines (``draw.py --line``), all of kind control:
+
+.. list-table:: Rows at the mended lines
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Rows
+     - File
+     - Fault
+   * - M35, M36
+     - ``gft_tx_fetch.sv``
+     - a host frame is never primed, and the primed flags of host frames and
+       of other frames swapped
+   * - M37, M38, M39
+     - ``gft_tx_frame_control.sv``
+     - a dropped order is replaced only while another order waits, the FIFO
+       is not cleared for the order that replaces it, and the start bypass is
+       not shown for it
+   * - M40, M41, M42
+     - ``gft_tx_template.sv``
+     - a write line or commit waits for a valid template instead of an
+       invalid one, a write line, commit or invalidate sets the valid bit, and
+       the arm's valid copy drops for a write descriptor instead of the other
+       commands
+   * - M43
+     - ``gft_regs_file.sv``
+     - the ``TMPL_VALID`` bit is cleared by a write descriptor instead of a
+       write line or invalidate
+   * - M44, M45, M46, M47
+     - ``gft_tcp_tx_arm.sv``
+     - the quota credit of an abort's release goes to other sessions, the
+       credit is given only when an abort meets a release in flight, and the
+       pool free and ready compares refuse an arm that needs exactly the
+       cells there are
+
+``python3 dv/mutants/run.py --jobs 2`` (the engine half of ``make mutants``
+with two jobs) then ran all 43 rows on a machine at a load of about 25. Every
+row applied, 42 were killed and M20 survived, as proved equivalent, so the run
+passed (43 passed, 0 failed) in 622 s. The 30 drawn rows were all killed but
+M20, and each of the 13 new rows was killed by a unit test of the mended unit,
+five of them by the tests written for the mends (M37, M38 and M39 by
+``test_order_on_drop``, M44 and M45 by ``quota_arm_after_abort``).
