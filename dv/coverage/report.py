@@ -218,7 +218,9 @@ def cover_point_report(folders, summary, covers, problems):
     """Join the cover points of the test plan with the hits written by each run.
 
     A row names a test module and a point that the test counts, or a checker
-    module and the label of one of its cover properties.
+    module and the label of one of its cover properties. A test module whose
+    name stands in more than one test folder is named with its folder
+    (dv/top/test_random), and only runs of that folder count for it.
     """
     rows = read_csv(COVER_POINTS)
     hits = collections.Counter(covers)
@@ -229,7 +231,10 @@ def cover_point_report(folders, summary, covers, problems):
             continue
         for found in Path(run["work"]).glob("*cover_points.json"):
             for name, count in json.loads(found.read_text()).items():
-                hits[(run["module"], name)] += count
+                hits[(f"{run['folder']}/{run['module']}", name)] += count
+    test_folders = collections.defaultdict(set)
+    for path in (ROOT / "dv").rglob("test_*.py"):
+        test_folders[path.stem].add(str(path.parent.relative_to(ROOT)))
     listed = set()
     report = []
     for number, row in enumerate(rows, 2):
@@ -241,16 +246,21 @@ def cover_point_report(folders, summary, covers, problems):
         if (module, name) in listed:
             problems.append(f"cover_points.csv row {number}: {name} listed twice")
         listed.add((module, name))
-        ran = module in checkers or any(run["module"] == module for run in data["runs"])
-        report.append((module, name, hits[(module, name)], ran, point_block(module)))
+        if module.startswith("gft_"):
+            block = "feed" if module.startswith("gft_feed") else "engine"
+            report.append((module, name, hits[(module, name)], module in checkers, block))
+            continue
+        folder, _, stem = module.rpartition("/")
+        homes = sorted(home for home in test_folders[stem] if not folder or home == folder)
+        if len(homes) != 1:
+            where = f"in {len(homes)} test folders ({', '.join(homes)}), name its folder" \
+                if homes else "not found"
+            problems.append(f"cover_points.csv row {number}: test module {module} {where}")
+            continue
+        key = f"{homes[0]}/{stem}"
+        ran = any(f"{run['folder']}/{run['module']}" == key for run in data["runs"])
+        report.append((module, name, hits[(key, name)], ran, folder_block(homes[0])))
     return report
-
-
-def point_block(module):
-    """The feed handler's points are its checkers' labels and its own test modules."""
-    if module.startswith("gft_feed") or any((ROOT / "dv" / "feed").rglob(f"{module}.py")):
-        return "feed"
-    return "engine"
 
 
 def listed_points(block):
