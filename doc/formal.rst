@@ -263,44 +263,48 @@ Results
      - smtbmc, yices
      - proved (k-induction)
      - 4
-     - 14 s
+     - 20 s
    * - ``frame_termination_cover``
      - smtbmc, yices
      - all four covers reached
      - 16
-     - 22 s
+     - 33 s
    * - ``tx_pool_free_side``
      - smtbmc, bitwuzla
      - proved (k-induction)
      - 2
-     - 72 s
+     - 381 s
    * - ``tx_pool_whole``
      - smtbmc, bitwuzla
      - passed (bounded)
      - 15 cycles
-     - 502 s
+     - 403 s (see below)
    * - ``tx_pool_whole_small``
      - smtbmc, bitwuzla
      - proved (k-induction)
      - 1
-     - 68 s
+     - 236 s
    * - ``tx_pool_cover``
      - smtbmc, yices
      - all three covers reached (cycles 11, 14 and 16)
      - 17
-     - 149 s
+     - 859 s
    * - ``tx_pool_cover_small``
      - smtbmc, yices
      - all three covers reached (cycles 7, 10 and 12)
      - 14
-     - 39 s
+     - 244 s
 
-The times are wall-clock times of one run of ``formal/run_formal.sh`` with
-``FORMAL_JOBS=3`` on an 8-core machine that other jobs kept at a load of
-about 18. An earlier run with ``FORMAL_JOBS=2`` at a load of about 20 took
-90 s for the frame proof, 576 s for ``tx_pool_free_side`` and hit the ten
-minutes that the pool tasks had then in ``tx_pool_whole``, so the pool tasks
-are now limited to thirty minutes.
+The times are wall-clock times of ``formal/run_formal.sh build/formal
+frame_termination tx_pool`` with ``FORMAL_JOBS=2``, on the RTL with the
+transmit mends, while a coverage run kept the 8-core machine at a load of
+about 25 to 30. In that run ``tx_pool_whole`` reached its last step (cycle
+14) after 9 minutes and had not finished it when the 30-minute limit stopped
+it, so the run ended 6 passed, 1 failed. The task was then run again alone
+(``sby -f tx_pool.sby whole``) at a load of about 20 and passed in 403 s,
+which is the row above. Earlier runs took 502 s for it at a load of about 18.
+The mends did not touch the pool, so the time-out came from the load, and a
+CI machine as loaded as this one can fail the task.
 
 Three faulty copies were also run. A copy of the pool whose write check
 ignores the tag fails the ``free_side`` induction on ``a_write_owner``. A copy
