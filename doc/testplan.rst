@@ -1018,7 +1018,8 @@ conditional operator. Continuous assignments have no points of their own.
 
 The report gives two totals, the engine (every RTL file outside
 ``rtl/feed``, so the shared receive PCS, MAC and ``rtl/common`` count here)
-and the feed handler (``rtl/feed``), and judges each on its own. The feed
+and the feed handler (``rtl/feed``), and judges each on its own. A run
+of one block's folders alone (``TESTS``) judges that block only. The feed
 handler's cover points are the labelled cover properties of its checkers,
 which the report reads from Verilator's data. The target is 90 % of lines and
 90 % of branches. The report fails below either figure in either block, and also on a test that failed or did not run, a missing
@@ -1046,13 +1047,16 @@ all, so checkers keep sampled values in flops or in packed copies.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` on a clean clone of the merged
-design before the last change to the receive window unit
-(``gft_rx_window``), with assertions on. All 754 test runs passed: 180 unit
-tests from zero and again from random seed 1, and the top-level tests from
-zero and on each of three random initial states. ``make coverage`` prints the
-same figures per RTL file. The lowest files are ``gft_pcs_tx``, ``gft_mac_tx``
-and ``gft_crc32_pkg``, whose functions only fill constant tables (see below).
+The figures below are from ``make coverage JOBS=3 TESTS="dv/unit/* dv/top"``,
+the engine's folders alone, on the design with the mends for short host
+frames at 10G, an order armed beside a dropped order, a line written into a
+valid template and the abort release in the arm's checks, with assertions on.
+All 816 test runs passed: 194 unit tests from zero and again from random seed
+1, and 107 top-level tests from zero and on each of three random initial
+states. The run took 90 minutes with three jobs on eight cores kept at a load
+of about 25 by other work. ``make coverage`` prints the same figures per RTL
+file. The lowest files are ``gft_pcs_tx``, ``gft_mac_tx`` and
+``gft_crc32_pkg``, whose functions only fill constant tables (see below).
 
 .. list-table::
    :header-rows: 1
@@ -1071,22 +1075,22 @@ and ``gft_crc32_pkg``, whose functions only fill constant tables (see below).
      - 634 of 634 (100.0 %)
      - 231 of 232 (99.6 %)
    * - ``rtl/rx/``
-     - 1,367 of 1,373 (99.6 %)
-     - 356 of 358 (99.4 %)
+     - 1,377 of 1,383 (99.6 %)
+     - 360 of 362 (99.4 %)
    * - ``rtl/tx/``
-     - 2,668 of 2,700 (98.8 %)
-     - 735 of 744 (98.8 %)
+     - 2,729 of 2,763 (98.8 %)
+     - 758 of 768 (98.7 %)
    * - Total
-     - 4,753 of 4,818 (98.7 %)
-     - 1,375 of 1,394 (98.6 %)
+     - 4,824 of 4,891 (98.6 %)
+     - 1,402 of 1,422 (98.6 %)
 
-All 93 cover points were hit. The run took 27 minutes with five jobs on eight
-cores shared with other work. The last run, on a clean clone of the design
-with the feed handler and the three later engine fixes, passed all 1,164 runs
-except the four that measure the feed handler's listed latency miss, and gave
-98.6 % of lines and 98.6 % of branches for the engine, 98.4 % and 98.3 % for
-the feed handler, and 116 of 116 cover points (93 of the engine, 23 of the
-feed handler). The folder table above was not redrawn from it.
+Of the 323 engine cover points, 165 were hit and 158 were missed, every one
+of them a point that its test does not count (see Cover points). The known
+issues name all 158, so the report passed. The mended units reach 100 % of
+lines and branches (``gft_tx_fetch``, ``gft_tx_frame_control``,
+``gft_tcp_tx_arm``), 100 % of lines and 99.0 % of branches
+(``gft_regs_file``) and 99.0 % of lines and 100 % of branches
+(``gft_tx_template``). The feed handler's folders were not part of this run.
 
 Exclusions
 ~~~~~~~~~~
@@ -1142,28 +1146,29 @@ excluded.
 Cover points
 ~~~~~~~~~~~~
 
-The top-level environment counts the cover points of the test table with
-``tb.cover(name)`` and writes them to ``<bench>_cover_points.json`` beside
-each bench's results. Most are counted where the event is seen: the start
-lane, late-field sizes, message length, VLAN tag and timestamp option of
-every order frame that reaches the peer, every reply and done code, and each
-cycle a stream is held by ``tready``. The rest are counted by the test at the
-step that reaches them, after the step's own check. A hit counts for the test
-module whose run saw it. The points are listed in
-``dv/coverage/cover_points.csv``, and the report prints each with its hits or
-as missed.
+The top-level environment counts cover points with ``tb.cover(name)`` and
+writes them to ``<bench>_cover_points.json`` beside each bench's results.
+Most are counted where the event is seen: the speed, start lane, late-field
+sizes, message length, VLAN tag and timestamp option of every order frame
+that reaches the peer, every reply and done code, and each cycle a stream is
+held by ``tready``. The rest are counted by the test at the step that reaches
+them, after the step's own check. A hit counts for the test module whose run
+from zero saw it, in that module's own folder. A module whose name also
+stands in another test folder is named with its folder
+(``dv/top/test_random``), and the report fails on a bare name that it cannot
+place.
+
+Every point of the test table above has a row in
+``dv/coverage/cover_points.csv``. A row takes the name under which the
+environment or the test counts the point. Where nothing counts it yet, the
+row keeps the words of the test table, the report shows it as missed, and the
+known issues list it until its test counts it. The report prints each point
+with its hits or as missed.
 
 .. csv-table::
    :file: ../dv/coverage/cover_points.csv
    :header-rows: 1
    :widths: 30 70
-
-In the last run of ``make coverage`` 92 of the 93 points were hit. The one
-missed was "orders on 32 sessions" of ``test_throughput``, whose arms then
-went to the sessions in turn and fell into step with the frame period, so
-orders went out on 18 sessions. The test now arms the session with the fewest
-orders and hit the point in its own run (35 to 37 order frames on each of the
-32 sessions). ``make coverage`` has not been run again since.
 
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~

@@ -169,9 +169,10 @@ tools behind each step and their versions are in
 | Random runs with link faults, slips, high BER, drains, freezes and removes | as above, every outcome | 25G: 1,500 accepted, 1,052 committed, every outcome seen; 10G: 400 accepted, 274 committed; cut committed frames reach the peer once, pool back to 512 cells | `make test` (`test_random_faults`, `test_random_faults_10g`) |
 | Longest ACK wait while orders fill the line and the peer sends data on every session | `ACK_BOUND` plus one frame | 297 cycles at 25G and 338 at 10G with `ACK_BOUND` 256, none late | `make test` (`test_range_ack_bound`) |
 | Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns | 0 ps | +392.7 ps, 0 failing endpoints, 294,026 cells (built for speed) | `make synth` |
-| Line and branch coverage, checkers and RAM models excluded | 90% each | 98.6% of lines, 98.6% of branches, 93 of 93 cover points, assertions on, every unit folder also from one random initial state and the top level from three | `make coverage` |
-| Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 proved equivalent (M20), none waived | `make mutants` |
-| Formal proofs | pass | 7 of 7 engine tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells | `make formal` |
+| Line and branch coverage, checkers and RAM models excluded | 90% each, and every cover point of the test plan | 98.6% of lines (4,824 of 4,891), 98.6% of branches (1,402 of 1,422), all 816 runs passed with assertions on, every unit folder also from one random initial state and the top level from three; 165 of 323 cover points hit, the other 158 not counted by their tests (missed, see known issues) | `make coverage` |
+| Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 43 rows (30 drawn, 13 at the mended transmit lines), every row applied: 42 killed, 1 proved equivalent (M20), none waived | `make mutants` |
+| Formal proofs | pass | 7 engine tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells; 6 passed in one run at a load of 25 to 30, where the bounded pool task hit its 30-minute limit, and it passed in 403 s run again alone | `make formal` |
+| Elaboration of the whole engine | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
 | Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 22 of 22 units meet every check, see Layout | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed in 923 cycles on the 292,962-cell netlist, control outputs known from reset | `make gate` |
@@ -179,10 +180,13 @@ tools behind each step and their versions are in
 `make test` runs 288 engine tests, 185 in the 14 unit folders and 103 in the
 58 top-level modules, and all 288 passed in the last run. `make coverage` runs
 the same tests under Verilator with assertions on, every unit folder again
-from one random initial state and the top level from three. The figures above
-are from the last `.ci/run` on a clean clone of this design, which ran both
-blocks' lint, tests, elaboration, coverage, proofs and mutants in 50 minutes
-on eight cores, past the 30 minutes that CI aims at.
+from one random initial state and the top level from three. The rows of
+`make coverage`, `make mutants`, `make formal` and `make elab` come from runs
+of those targets for the engine alone on the design with the transmit mends,
+described in the test plan (Coverage), the mutation run and the formal proofs
+documents. The other figures above are from the last `.ci/run` on a clean
+clone, which ran both blocks' lint, tests, elaboration, coverage, proofs and
+mutants in 50 minutes on eight cores, past the 30 minutes that CI aims at.
 
 The layout and gate-level figures above come from the design before three
 later changes: the start lane of host frames, the retransmission of a cut
