@@ -1085,8 +1085,10 @@ file. The lowest files are ``gft_pcs_tx``, ``gft_mac_tx`` and
      - 1,402 of 1,422 (98.6 %)
 
 Of the 323 engine cover points, 165 were hit and 158 were missed, every one
-of them a point that its test does not count (see Cover points). The known
-issues name all 158, so the report passed. The mended units reach 100 % of
+of them a point that its test does not count (see Cover points). The report
+of that run failed on these 158, which the known issues did not name yet.
+``dv/coverage/report.py`` run again on the same build after the known issues
+listed them passed. The mended units reach 100 % of
 lines and branches (``gft_tx_fetch``, ``gft_tx_frame_control``,
 ``gft_tcp_tx_arm``), 100 % of lines and 99.0 % of branches
 (``gft_regs_file``) and 99.0 % of lines and 100 % of branches
