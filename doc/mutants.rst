@@ -108,8 +108,9 @@ chosen lines. ``draw.py --line FILE:LINE[:OPERATOR]`` adds a row at a
 candidate line that no row names yet, with the named operator of the list
 above or else the first one that changes the line, and numbers it like a drawn
 row. We pick the operator that undoes what the new code does where the list
-has one. Such rows come on top of the 30 drawn ones and are listed under
-Results.
+has one. Such rows come on top of the 30 drawn ones. Their names go to
+``dv/mutants/chosen.csv``, so that a later draw tops up only the drawn rows
+to their shares, and they are listed under Later runs.
 
 The table
 ---------

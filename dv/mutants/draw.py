@@ -12,6 +12,8 @@ from dataclasses import dataclass
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 RETIRED = ROOT / "dv" / "mutants" / "retired.csv"
+# Rows added at chosen lines, which the drawn shares do not count
+CHOSEN = ROOT / "dv" / "mutants" / "chosen.csv"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
 TOTAL = 30
 
@@ -322,6 +324,10 @@ def main():
 
     if args.retire:
         return retire(args.table, existing, args.retire)
+    chosen_ids = set()
+    if CHOSEN.exists():
+        with CHOSEN.open(newline="") as handle:
+            chosen_ids = {row["id"] for row in csv.DictReader(handle)}
 
     # Later draws only add rows, and they top up each half to its share
     added = []
@@ -331,7 +337,8 @@ def main():
             return 1
     for kind, share in () if args.line else (("control", args.total // 2),
                                                ("data", args.total - args.total // 2)):
-        wanted = share - sum(row["kind"] == kind for row in existing)
+        wanted = share - sum(row["kind"] == kind and row["id"] not in chosen_ids
+                             for row in existing)
         by_key = {row["key"]: row for row in pool if row["kind"] == kind}
         picked = shuf(sorted(by_key), wanted, f"{args.seed}-{kind}")
         if len(picked) < wanted:
@@ -354,6 +361,13 @@ def main():
         writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
+    if args.line:
+        fresh = not CHOSEN.exists()
+        with CHOSEN.open("a", newline="") as handle:
+            writer = csv.writer(handle, lineterminator="\n")
+            if fresh:
+                writer.writerow(["id"])
+            writer.writerows([row["id"]] for row in rows[len(existing):])
     print(f"{len(added)} rows added, {len(rows)} in {args.table.name}")
     return 0
 
