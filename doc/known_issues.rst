@@ -62,7 +62,10 @@ Targets and checks not met or not run
        * ``test_corner_abort_on_comp: all five 10G phases``,
          ``test_corner_abort_on_comp: abort in every cycle of a take gap``
        * ``test_corner_commit_abort: three 10G phases``
-       * ``test_corner_arm_after_abort: two 10G phases``
+       * ``test_corner_arm_after_abort: two 10G phases``,
+         ``test_corner_arm_after_abort: every position of the pattern for the abort``
+       * ``test_abort_rearm: every position of the pattern at 10G``
+       * ``test_arm_after_abort_release: every position of the pattern at 10G``
        * ``test_corner_early_late_word: two 10G phases``,
          ``test_corner_early_late_word: early word with one late field``,
          ``test_corner_early_late_word: early word with four late fields``
