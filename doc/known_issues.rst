@@ -196,6 +196,11 @@ Targets and checks not met or not run
          ``test_rules_host: host FIFO overflow``,
          ``test_rules_host: host frame past its bound under full order load``
        * ``test_host_short_10g: first word at every pattern offset``
+       * ``test_random_templates: template commands while an order of the template is armed or on the wire``,
+         ``test_random_templates: host frame of 1 byte between orders``,
+         ``test_random_templates: host frame of 1518 bytes between orders``
+       * ``test_host_bound_orders: host frame past its bound between orders, with a yield``,
+         ``test_host_bound_orders: host frame past its bound between orders, without a yield``
        * ``test_rules_regs: refused command``,
          ``test_rules_regs: refused commit``,
          ``test_rules_regs: edge descriptors``,
