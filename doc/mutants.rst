@@ -7,7 +7,7 @@ unit's RTL. These are deliberate test bugs: every fault is applied to a
 temporary copy of the repository and run there. The shipped RTL has no
 switch, define or parameter that turns a fault on.
 
-The run uses 30 drawn faults, half of them in control logic, and 13 more at
+The run uses 30 drawn faults, half of them in control logic, and 14 more at
 chosen lines of mended code (see Later runs). The 30 are drawn once, and the
 table, ``dv/mutants/mutants.csv``, is committed before any run of its rows.
 
@@ -390,3 +390,14 @@ passed (43 passed, 0 failed) in 622 s. The 30 drawn rows were all killed but
 M20, and each of the 13 new rows was killed by a unit test of the mended unit,
 five of them by the tests written for the mends (M37, M38 and M39 by
 ``test_order_on_drop``, M44 and M45 by ``quota_arm_after_abort``).
+
+The arbiter then kept the age of a granted host frame while it is in flight,
+and M48 (control, ``gft_tx_arb.sv``) was added at that line with
+``drop-not``, so that a pending or in-flight host frame resets its age.
+``python3 dv/mutants/run.py --jobs 1 tx_arb`` on that RTL killed M03, M06
+(at a moved line) and M48 (by a checker assertion in
+``test_tx_arb.class_priority_and_round_robin``) in 64 s. The arbiter is listed
+only by the ``tx_arb`` and ``txctl`` unit folders, no row belongs to
+``txctl``, and the other units' RTL and unit tests did not change, so the
+other 41 rows were not run again. The table now holds 44 rows: 30 drawn and
+14 at chosen lines.
