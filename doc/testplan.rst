@@ -1148,6 +1148,12 @@ The figures below are from ``make coverage JOBS=3 TESTS="dv/unit/* dv/top"``,
 the engine's folders alone, on the design with the mends for short host
 frames at 10G, an order armed beside a dropped order, a line written into a
 valid template and the abort release in the arm's checks, with assertions on.
+That run came before the arbiter's host age change and before the top-level
+tests ``test_host_lengths_10g``, ``test_random_templates``,
+``test_arm_after_miss_release``, ``test_host_bound_orders`` and
+``test_arm_after_abort_release_10g`` and the later versions of
+``test_template_line_write``, ``test_abort_rearm`` and
+``test_corner_arm_after_abort``, which it did not run.
 All 816 test runs passed: 194 unit tests from zero and again from random seed
 1, and 107 top-level tests from zero and on each of three random initial
 states. The run took 90 minutes with three jobs on eight cores kept at a load
