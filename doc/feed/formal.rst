@@ -28,8 +28,9 @@ exactly one of these places:
    * - held
      - a chain that the decision unit holds, after the stored pulse
    * - read
-     - the chain being walked by the reader, or a chain whose last word is
-       still buffered
+     - the chain being walked by the reader, a chain whose last word is
+       still buffered, or a chain that a drop stopped while its buffered words
+       are dropped
 
 Outside the free list the record keeps every cell's chain (its first cell),
 its position in the chain and its feed, and for each chain its last cell and
@@ -37,10 +38,11 @@ length. Events move whole chains between places: a pop moves one cell from the
 free list to a writer, a packet end moves the packet's chain to stored (good)
 or back to the free list (bad), the stored pulse moves it to held, LINK joins
 two held chains of the same feed, an accepted chain read moves it to read, and
-FREE and the end of a read put it back on the free list. The record never walks
-the store's links. It is compared with the store's own registers: the list
-head, tail and count, the links, the writers' packet registers, the write and
-grant queues, the reader's walker and closing queue, and the counts.
+FREE and the end of a read or of a drop put it back on the free list. The
+record never walks the store's links. It is compared with the store's own
+registers: the list head, tail and count, the links, the writers' packet
+registers, the write and grant queues, the reader's walker and closing queue,
+and the counts.
 
 For example, after LINK from the tail of a held two-cell chain (cells 3, 5)
 to the head of a held one-cell chain (cell 0), the record has cell 0 at
@@ -122,8 +124,9 @@ Properties
    * - ``a_reader``
      - The walker's chain and the closing queue's chains are whole read
        chains and hold every cell being read. The closing queue has one entry
-       for each chain end in the read buffer or in flight to it, and the
-       buffer never overflows.
+       for each chain end in the read buffer or in flight to it, and one for
+       a chain that a drop stopped while it was walked, until the drop is
+       over. The buffer never overflows.
    * - ``a_chains``
      - Outside the free list every cell's chain starts at a cell of the same
        place at position 0, all cells of a chain have one feed, positions are
@@ -150,11 +153,13 @@ counts follow the cells.
 Results
 -------
 
-The four tasks of ``formal/feed_store/feed_store.sby`` were run with ``sby``
-on the shared machine, two at a time. Other jobs kept it busy, and an earlier
-run at a load of about 12 on 8 cores took 214 s for the free list task and
-482 s for the owners task. Cycle 0 is the reset cycle, and the sweep ends
-with ``init_done`` in cycle 9.
+``make formal`` runs the five tasks of ``formal/feed_store/feed_store.sby``.
+The figures below come from ``bash formal/run_formal.sh build/formal
+feed_store`` with ``FORMAL_JOBS=2`` on the shared machine, loaded to 20 to 30
+on 8 cores by other jobs, so the wall times are several times the solver
+times (one run of the owners task used 193 s of processor time in 1,465 s).
+Each task has a limit of 2,400 s. Cycle 0 is the reset cycle, and the
+sweep ends with ``init_done`` in cycle 9.
 
 .. list-table::
    :header-rows: 1
@@ -164,35 +169,45 @@ with ``init_done`` in cycle 9.
      - Engine
      - Result
      - Depth
-     - Run time
+     - Wall time
    * - ``feed_store_free_list``
      - smtbmc, bitwuzla
      - pass (bounded): ``a_free_list``, ``a_totals``, ``a_sweep``,
        ``a_queues``
      - 16 cycles
-     - 45 s
+     - 484 s
    * - ``feed_store_owners``
      - smtbmc, yices
      - pass (bounded): ``a_pop_free``, ``a_join_whole``, ``a_stored``,
        ``a_writer``, ``a_reader``, ``a_chains``, ``a_grants``,
        ``a_reserved``
      - 16 cycles
-     - 184 s
+     - 1,279 s
    * - ``feed_store_counts``
      - smtbmc, bitwuzla
      - pass (bounded): ``a_feed_counts``
      - 15 cycles
-     - 82 s
+     - 341 s
+   * - ``feed_store_reader``
+     - smtbmc, yices
+     - pass (bounded): ``a_reader``, ``a_join_whole``
+     - 18 cycles
+     - 195 s
    * - ``feed_store_cover``
      - smtbmc, yices
-     - all five covers reached: both lines taking a cell and a bad packet
-       freed (cycle 13), LINK (16), a chain read freed (19), an empty free
-       list (20)
+     - all seven covers reached: both lines taking a cell and a bad packet
+       freed (cycle 13), LINK and a drop while a chain is walked (16), the
+       dropped chain freed (17), an empty free list (20)
      - 22
-     - 45 s
+     - 199 s
 
 The bounded tasks are limited by solver time. The counts task stalled at
 cycle 15 with both solvers, so it stops one cycle earlier than the others.
+The reader task checks only the reader's two properties, which lets it run
+two cycles deeper than the owners task and reach a drop in the middle of a
+chain and the free that follows it. With the drop left out of the record's
+count of closing entries, this task fails ``a_reader`` in cycle 17, so the
+drop is within its reach.
 
 What is not proved
 ------------------
@@ -207,15 +222,16 @@ not finish the induction step in the time we gave it:
 * ``abc pdr`` on the same model ran four minutes without converging before
   it was stopped.
 
-So the properties hold only for the first 15 or 16 cycles after reset. That
-reaches the sweep, grants on both lines, cells taken by both lines in one
-cycle, bad packets freed and the first stored pulses, but not the first LINK
-(reachable in cycle 16), the end of a chain read (19) or an empty free list
-(20), which the cover task shows only as reachable. The bounded result says
-little about LINK, FREE and the reader, which the checker assertions below
-cover in simulation. Running all properties in one bounded task also stalled at
-cycle 14, so the bounded check is split into three tasks, one per group of
-properties.
+So the properties hold only for the first 15 or 16 cycles after reset, and
+the reader's for 18. That reaches the sweep, grants on both lines, cells
+taken by both lines in one cycle, bad packets freed, the first stored pulses
+and, for the reader alone, a drop in the middle of a chain and its free, but
+not the first LINK (reachable in cycle 16) for the chain properties, a chain
+read to its end or an empty free list (20), which the cover task shows only
+as reachable. The bounded result says little about LINK, FREE and a whole
+chain read, which the checker assertions below cover in simulation. Running
+all properties in one bounded task also stalled at cycle 14, so the bounded
+check is split into one task per group of properties.
 
 The proof also leaves out:
 

@@ -57,12 +57,13 @@ Targets and checks not met or not run
        in make coverage, not three.
    * - Store cell proof
      - The store's cell ownership is checked at 8 cells only to 15 or 16
-       cycles after reset (make formal, the feed_store tasks), which
-       reaches the first grants and a bad-packet free but not a LINK, a FREE
-       or a chain read (covers show those from cycle 16 to 19). Induction did
-       not decide its step within 10 minutes with either solver, and PDR did
-       not converge. The simulation assertions of the same properties run in
-       every store test.
+       cycles after reset, and the reader's two properties to 18 (make
+       formal, the feed_store tasks). That reaches the first grants, a
+       bad-packet free and, for the reader, a drop in the middle of a chain,
+       but not a LINK for the chain properties, a FREE or a chain read to
+       its end. Induction did not decide its step within 10 minutes with
+       either solver, and PDR did not converge. The simulation assertions of
+       the same properties run in every store test.
    * - Output unit figures after the flush was added
      - The output unit's Verilator runs, its line and branch coverage and
        its synthesis alone (design document, Results) were not run again

@@ -2,6 +2,7 @@
 free_list free_list_group
 owners owners_group
 counts counts_group
+reader reader_group
 cover
 
 [options]
@@ -11,15 +12,20 @@ owners: mode bmc
 owners: depth 16
 counts: mode bmc
 counts: depth 15
+reader: mode bmc
+reader: depth 18
 cover: mode cover
 cover: depth 22
 multiclock off
-timeout 600
+# The owners task needs about 3 minutes of solver time, but took 24 minutes
+# on a machine loaded to 25 on 8 cores, so the limit leaves room for that.
+timeout 2400
 
 [engines]
 free_list: smtbmc bitwuzla
 owners: smtbmc yices
 counts: smtbmc bitwuzla
+reader: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -28,6 +34,7 @@ cover: smtbmc yices
 free_list_group: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=1 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store.sv gft_feed_store_formal.sv
 owners_group: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=2 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store.sv gft_feed_store_formal.sv
 counts_group: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=3 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store.sv gft_feed_store_formal.sv
+reader_group: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=4 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store.sv gft_feed_store_formal.sv
 cover: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=0 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store.sv gft_feed_store_formal.sv
 hierarchy -top gft_feed_store_formal
 proc

@@ -251,6 +251,20 @@ module gft_feed_store_formal
   assign read_free = u_store.read_free;
   assign writer_free = u_store.writer_free;
 
+  // A chain that a drop stops while it is walked waits in the closing queue
+  // with no chain end buffered, until the drop is over
+  logic dropped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= 1'b0;
+    end else if (out_store_drop && walking) begin
+      dropped_q <= 1'b1;
+    end else if (u_store.u_reader.drop_end) begin
+      dropped_q <= 1'b0;
+    end
+  end
+
   for (genvar i = 0; i < CLOSING; i++) begin : g_closing
     logic     slot;
     closing_t entry;
@@ -890,8 +904,9 @@ module gft_feed_store_formal
     end
     reader_ok &= owner_cells(OWNER_READ) == held;
 
-    // Every buffered chain end has its chain in the closing queue
-    ends = total_t'(read_pending && read_chain_end);
+    // Every buffered chain end, and a chain stopped by a drop, has its chain
+    // in the closing queue
+    ends = total_t'(read_pending && read_chain_end) + total_t'(dropped_q);
     for (int i = 0; i < BUFFER; i++) begin
       if (i < total_t'(buffer_level)) begin
         ends += total_t'(buffer_chain_end[i]);
@@ -966,7 +981,9 @@ module gft_feed_store_formal
   end
 
   // Properties. PROPERTIES selects one group for a bounded run: 1 the free
-  // list and totals, 2 the cells outside the free list, 3 the feed counts.
+  // list and totals, 2 the cells outside the free list, 3 the feed counts, 4
+  // the reader and the chains it frees alone, which is cheap enough to run
+  // deeper.
   a_queues :
   assert property (@(posedge clk) disable iff (!rst_n) (PROPERTIES != 0 && PROPERTIES != 1) || queues_ok);
   a_free_list :
@@ -986,9 +1003,9 @@ module gft_feed_store_formal
   a_stored :
   assert property (@(posedge clk) disable iff (!rst_n) (PROPERTIES != 0 && PROPERTIES != 2) || &stored_ok);
   a_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) (PROPERTIES != 0 && PROPERTIES != 2) || reader_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) (PROPERTIES != 0 && PROPERTIES != 2 && PROPERTIES != 4) || reader_ok);
   a_join_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) (PROPERTIES != 0 && PROPERTIES != 2) || joins_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) (PROPERTIES != 0 && PROPERTIES != 2 && PROPERTIES != 4) || joins_ok);
   a_feed_counts :
   assert property (@(posedge clk) disable iff (!rst_n) (PROPERTIES != 0 && PROPERTIES != 3) || counts_ok);
   a_totals :
@@ -1005,5 +1022,9 @@ module gft_feed_store_formal
   cover property (@(posedge clk) disable iff (!rst_n) init_done && (free_count == '0));
   c_bad_free :
   cover property (@(posedge clk) disable iff (!rst_n) writer_free[0].valid || writer_free[1].valid);
+  c_drop_walk :
+  cover property (@(posedge clk) disable iff (!rst_n) out_store_drop && walking);
+  c_drop_freed :
+  cover property (@(posedge clk) disable iff (!rst_n) dropped_q && read_free.valid);
 
 endmodule

@@ -116,7 +116,7 @@ the simulator; each figure is printed by its test):
 | Worst setup slack, whole feed handler, ASAP7 slow corner, 2.56 ns | 0 ps | +757.7 ps, 0 failing endpoints, 213,711 cells, 8 one-port and 14 register-file macros | `make synth-feed` |
 | Line and branch coverage of `rtl/feed`, checkers excluded | 90% each | 98.4% of lines, 98.3% of branches, 23 of 23 cover points, assertions on, every folder also from one random initial state | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 30 killed, none waived | `make mutants` |
-| Store cells never lost or duplicated, 8 cells | proof | bounded at 15 to 16 cycles, 4 of 4 tasks pass (see known issues) | `make formal` |
+| Store cells never lost or duplicated, 8 cells | proof | bounded at 15 to 16 cycles, the reader's properties at 18, 5 of 5 feed_store tasks pass (see known issues) | `make formal` |
 | Route and link model, decision-pipeline model | pass | route model at one and two server answers, 381,340 and 908,843 states; pipeline model in three configurations, 662,506, 196,769 and 1,164,696 states, no error (the last one went past the target's limit of 600 s on a loaded machine and was run again alone, see the known issues) | `make model` |
 
 `make test` runs 225 feed tests, 111 in the 8 unit folders and 114 in the 26
