@@ -8,8 +8,9 @@ as the engine's list: a failing test named here in double backquotes is
 reported as a known failure and does not fail the run, and a listed test that
 passes is reported so that its row can be removed. make mutants reads it
 for the feed handler's surviving faults, named by their id, and make coverage
-for the checkers' cover points that were not hit, named as ``label`` or
-``checker: label``. A missed point that is not named here fails the report.
+for the cover points that were not hit, a checker's named as ``label`` or
+``checker: label`` and a test plan's as ``point`` or ``module: point``. A
+missed point that is not named here fails the report.
 
 Failing tests and surviving faults
 ----------------------------------
@@ -55,6 +56,12 @@ Targets and checks not met or not run
    * - Random initial state at the feed top level
      - The feed top-level tests run from one random initial state (seed 1)
        in make coverage, not three.
+   * - ``test_store: store refusal with the store full``
+     - This test-plan cover point is missed. ``test_store.test_full_25g``
+       and ``_10g`` still have 146 and 256 free cells when their traffic is
+       sent, because each of the four feeds reaches its quota of 128 cells
+       first, so their refusals come from the quota. No other top-level test
+       refuses a packet for too few free cells.
    * - Store cell proof
      - The store's cell ownership is checked at 8 cells only to 15 or 16
        cycles after reset, and the reader's two properties to 18 (make

@@ -283,9 +283,10 @@ Cover points
    * - Cover point
      - Where it is hit
    * - Cut-through packet cancelled, standby copy used
-     - ``test_fd01`` (``DECIDE_BAD_PACKET``, ``DECIDE_STANDBY_USED``)
+     - ``test_rm_cases``, RM-4 with an FCS error (``DECIDE_BAD_PACKET``,
+       ``DECIDE_STANDBY_USED``)
    * - Cancel transfer with no open message
-     - ``test_fd01`` truncation cases, ``test_random``
+     - ``test_random``, ``test_faults``, ``test_malformed``
    * - Held chain joined by the front chain
      - ``test_fd03``, ``test_chains`` (``DECIDE_CHAIN_JOIN``)
    * - Stored packet fitting no chain
@@ -311,3 +312,14 @@ Cover points
    * - Held chain made the front chain, copy freed inside the range in
        flight, front chain extended above ``expected``
      - ``test_rm_cases``
+
+The testbench counts these points while the tests run and writes the counts
+beside each test's results, one name per point and case (for example
+``copies of one packet offset by 3 cycles`` in ``test_fd04``). The rows of
+``dv/coverage/cover_points.csv`` give each name with one module of the
+table above, and make coverage fails on a point that this module did not hit
+unless the known issues name it. A point shown by a counter is hit when the
+counter has moved by the end of the test. A heartbeat was above ``expected``
+when the message just below it was delivered or marked lost more than 200
+cycles after the heartbeat's good copy ended. The route-model cases count
+when their test ends with no error.

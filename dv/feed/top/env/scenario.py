@@ -106,8 +106,8 @@ def cover_outcomes(bench, board, counters):
     for name, needed in COUNTER_POINTS.items():
         if all(counters[counter] for counter in needed):
             bench.cover(name, min(counters[counter] for counter in needed))
-    if board.assembler.empty_bad_ends:
-        bench.cover("cancel transfer with no open message", board.assembler.empty_bad_ends)
+    if board.assembler.cancel_transfers:
+        bench.cover("cancel transfer with no open message", board.assembler.cancel_transfers)
 
     # A heartbeat was above expected when the message just below it was delivered or marked lost
     # well after the heartbeat's first good copy ended.
