@@ -56,7 +56,7 @@ Targets and checks not met or not run
    * - Random initial state at the feed top level
      - The feed top-level tests run from one random initial state (seed 1)
        in make coverage, not three.
-   * - ``test_store: store refusal with the store full``
+   * - ``store refusal with the store full``
      - This test-plan cover point is missed. ``test_store.test_full_25g``
        and ``_10g`` still have 146 and 256 free cells when their traffic is
        sent, because each of the four feeds reaches its quota of 128 cells
