@@ -57,11 +57,11 @@ Targets and checks not met or not run
      - The feed top-level tests run from one random initial state (seed 1)
        in make coverage, not three.
    * - ``store refusal with the store full``
-     - This test-plan cover point is missed. ``test_store.test_full_25g``
-       and ``_10g`` still have 146 and 256 free cells when their traffic is
-       sent, because each of the four feeds reaches its quota of 128 cells
-       first, so their refusals come from the quota. No other top-level test
-       refuses a packet for too few free cells.
+     - This test-plan cover point is missed. The full-store tests of
+       test_store (25G and 10G) still have 146 and 256 free cells when their
+       traffic is sent, because each of the four feeds reaches its quota of
+       128 cells first, so their refusals come from the quota. No other
+       top-level test refuses a packet for too few free cells.
    * - Store cell proof
      - The store's cell ownership is checked at 8 cells only to 15 or 16
        cycles after reset, and the reader's two properties to 18 (make
@@ -149,6 +149,11 @@ Features not built and weaknesses
        is sent as it is. The feed ends at once, and its marker carries that
        sequence number although the strategy already has messages at and
        above it, so markers and messages of the feed are out of order.
+   * - Mutant row at a repeated line
+     - Row F38 of the feed mutant table sits on a line whose text also
+       stands further down in ``gft_feed_decide_pipe.sv``, so the mutation
+       run finds it by its line number alone. An edit above it makes the
+       run fail with line gone until the number is brought up to date.
    * - Heartbeats while learning
      - A heartbeat that arrives while a feed learns its ``expected`` is
        judged against the old value and can open a gap that the first good

@@ -8,11 +8,14 @@ is applied to a temporary copy of the repository and run there. The shipped
 RTL has no switch, define or parameter that turns a fault on.
 
 The feed handler has a table of its own, ``dv/mutants/feed_mutants.csv``, with
-30 faults, half of them in control logic. Its rows are named ``F01`` and up,
-so they never share a name with the engine's ``M`` rows. The table is
-committed before any run, and its rows leave and join it under the engine's
-rules (Mutation run, The table). A row that leaves goes to the retired list
-that both blocks share.
+30 drawn faults, half of them in control logic, and 8 more placed on the logic
+of later mends of the decision unit, the output unit and the store. Its rows
+are named ``F01`` and up, so they never share a name with the engine's ``M``
+rows. The table is committed before any run. A row whose old text is no
+longer in its file, or whose fault does not build, fails the run and stays in
+the table until it is moved to the line that now holds the same code or is
+retired with ``draw.py --retire``, which puts it on the retired list that both
+blocks share.
 
 Drawing the faults
 ------------------
@@ -177,5 +180,102 @@ issue.
      - ``decide``
      - ``test_decide.test_feed_round_robin``
 
-Every row of the table now has a killing test and none is waived. The whole
-table has not been run again since the first run.
+Every row of the table then had a killing test and none was waived.
+
+Rows moved by the mends
+-----------------------
+
+Two mends rewrote the lines of two rows. Each row now names the new line and
+makes the same fault there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Row
+     - File
+     - Fault on the new line
+   * - F01
+     - ``gft_feed_store_reader.sv``
+     - The reader's ``store_out_valid``, which now also falls during a drop,
+       loses the ``!`` of ``!buffer_empty``.
+   * - F07
+     - ``gft_feed_decide.sv``
+     - ``verdict_to_pipe`` takes the good verdict from the line's route
+       record, and its ``!=`` against a data packet becomes ``==``.
+
+Rows for the mends
+------------------
+
+A draw reaches new logic only by chance, so rows F31 to F38 were placed on
+chosen lines of four mends with ``python3 dv/mutants/draw.py --block feed
+--line FILE:LINE``, which gives each line the first operator of the fixed
+list that changes it, as a draw would. F38's line has the same text as
+another line of its file, so ``draw.py`` does not take it. Its row was written
+into the table with the operator a draw would give it, and the run finds it
+by its line number alone, so any edit above it makes it fail as line gone
+until its number is brought up to date. All eight are listed in
+``dv/mutants/chosen.csv``, so a later draw does not count them in the 15
+control and 15 data rows of the drawn share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 42 40
+
+   * - Row
+     - Unit
+     - Fault
+     - Killed by
+   * - F31
+     - ``decide``
+     - A gap timer that runs out after a session end no longer drains, so
+       the open gap is neither declared lost nor followed by the end
+       marker.
+     - ``test_decide.test_session_end``
+   * - F32
+     - ``decide``
+     - A session-end drain sends the end marker while a held chain is
+       still owed below it.
+     - ``test_decide.test_session_end_drains``
+   * - F33
+     - ``decide``
+     - A line's older route record takes every verdict and one that never
+       came, so the next packet's verdict overwrites the one before it.
+     - ``test_decide.test_cut_and_duplicates``
+   * - F34
+     - ``decide``
+     - A line's oldest store record that waits for its stored pulse is
+       marked in every cycle, pulse or not.
+     - ``test_decide.test_standby_copy``
+   * - F35
+     - ``decide``
+     - ``DISABLE``, ``SET_EXPECTED`` and ``LEARN`` no longer send their
+       flush to the output unit, so a chain being read runs on.
+     - ``test_decide.test_host_command_flushes_output``
+   * - F36
+     - ``out``
+     - The output unit stops every chain read as if its feed had been
+       flushed.
+     - ``test_out.test_every_message_length`` (assertion)
+   * - F37
+     - ``store``
+     - A drop while a chain is walked no longer puts that chain in the
+       closing queue, so its cells are never freed.
+     - ``test_store.test_drop_mid_chain``
+   * - F38
+     - ``decide``
+     - A packet routed to the store sets learning instead of ending it.
+     - ``test_decide.test_standby_copy``
+
+Run on the merged design
+------------------------
+
+``python3 dv/mutants/run.py --block feed --jobs 2`` ran all 38 rows on the
+design after the merge of the line queues, the host-command flush and the
+session-end marker from a timer event. It took 683 s on the shared machine.
+Every unit's baseline passed, every row applied at its line, and all 38 rows
+were killed, five of them by a checker assertion before any test failed (F11,
+F23, F24, F29 and F36). None is waived or proved equivalent. The killing test
+of every row is in the table. F15 is now caught first by
+``test_tx_reset.test_idle_until_init``, the others of the first 30 by the
+same tests as before.
