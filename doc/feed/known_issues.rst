@@ -71,6 +71,14 @@ Targets and checks not met or not run
        its end. Induction did not decide its step within 10 minutes with
        either solver, and PDR did not converge. The simulation assertions of
        the same properties run in every store test.
+   * - Protocol models and the later mends
+     - The route model leaves out session ends and host commands, ``LEARN``
+       among them (Feed handler models), and the decision-pipeline model
+       leaves out these and heartbeats (Feed handler design, Pipeline model).
+       The session-end drain of a held chain and an open gap, a ``LEARN``
+       whose packet is stored and the flush of a chain being read are
+       therefore checked only by the unit and top-level tests and the
+       mutant rows on their lines.
    * - Output unit figures after the flush was added
      - The output unit's Verilator runs, its line and branch coverage and
        its synthesis alone (design document, Results) were not run again
@@ -81,7 +89,10 @@ Targets and checks not met or not run
        states. With a load of about 25 on eight cores it took 727 s, past the
        limit of 600 s that make model gives each run, so make model failed
        there although the run, started again alone, ended with no error. The
-       other two pipeline runs took 283 s and 94 s on the same machine.
+       other two pipeline runs took 283 s and 94 s on the same machine. In
+       another run at a load of 25 to 30 the ``late`` run also stopped at
+       600 s, and at a load of about 16 ``late`` and ``shapes`` passed in
+       270 s and 446 s.
    * - Per-feed delivery proof
      - The proof that a feed's good delivered sequence numbers never go
        backwards or skip without a gap marker is not written. The top-level

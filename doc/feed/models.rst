@@ -269,7 +269,7 @@ What the model leaves out
 * A chain is delivered and freed in one step, and an output command is carried
   out at once.
 * Timer lengths, the line a request uses, line faults, session ends, host
-  commands, a session other than the feed's, and packets whose message blocks
-  do not match their length are not modelled.
+  commands (``LEARN`` among them), a session other than the feed's, and
+  packets whose message blocks do not match their length are not modelled.
 * Packets of three messages or more are not reached, nor sequence numbers
   above 4 or their 64-bit wrap.
