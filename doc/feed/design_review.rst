@@ -12,8 +12,10 @@ the line rate. Rows FS-1 and FS-2 are faults of the plan that came up while
 the store and parser were designed, and row HC-1 is a fault of the host
 commands that a top-level test found once the units were built. The fixes of
 DP-3 and HC-1 change the architecture. Decisions on one feed are two cycles
-apart, and a host command flushes the output unit. Top-level tests are in
-``dv/feed/top`` and unit tests in ``dv/feed/unit``.
+apart, and a host command flushes the output unit. These two changes then got
+the same review, and rows HC-2 to HC-4 are its findings. Their unit tests
+fail until the faults are fixed and are listed in the known issues. Top-level
+tests are in ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
 
 .. list-table::
    :header-rows: 1
@@ -181,3 +183,47 @@ apart, and a host command flushes the output unit. Top-level tests are in
        ``test_out.test_flush_stops_chain``,
        ``test_decide.test_host_command_flushes_output`` and
        ``test_host_command_flushes_gap``, ``test_store.test_drop_mid_chain``
+   * - HC-2
+     - The host writes ``DISABLE`` for feed 0 while its front chain waits in
+       the output queue and the strategy takes nothing, then ``ENABLE`` for
+       feed 0 and ``ENABLE`` for feed 2. ``DISABLE`` stays pending until the
+       output answers the flush, and the decision unit takes no command for
+       a feed with one pending, so ``ENABLE`` for feed 0 waits in the one
+       command register and feed 2's command waits behind it. The
+       testbench let the output go on after 300 cycles, and the two
+       commands were taken 308 and 309 cycles after the first write. The
+       interface specification takes every command within four cycles.
+     - medium
+     - Open. A pending command needs a place of its own per feed, so that
+       the command register is free within four cycles, or the
+       specification must bound the wait and say that other feeds' commands
+       wait too.
+     - Unit test ``test_decide_commands.test_second_command_taken_in_four_cycles``
+   * - HC-3
+     - Feed 0's front chain waits behind a full output queue and a packet
+       above ``expected`` is refused at the quota, which marks the feed's
+       gap to be declared lost. ``SET_EXPECTED`` 100 frees the chains and
+       closes the gap, and [105, +2) is then stored as the held chain. Once
+       the output queue has room, the old mark declares the new gap
+       [100, 105) lost at once, with no ``GAP_WAIT`` and no request. The
+       same happens when the marked gap is filled while a copy is cut
+       through and the delivery of the held chain opens a gap up to a
+       heartbeat: [12, 30) is declared lost at once. Messages that either
+       line or the server could still deliver get a gap marker.
+     - medium
+     - Open. The mark must end with the gap it was set for, at a host
+       command and at the decision that closes that gap.
+     - Unit tests ``test_decide_commands.test_command_clears_lost_mark`` and
+       ``test_filled_gap_clears_lost_mark``
+   * - HC-4
+     - Line A's [12, +2) is routed to the store, then ``LEARN`` is applied
+       and line B's [10, +2) is learned and stored, which ends learning.
+       Line A's packet then ends good and is judged against ``expected``
+       of 10, so messages 12 and 13 reach the strategy. The LEARN row frees
+       packets still being stored when the command is applied. Every
+       message delivered is still the exchange's own, in order.
+     - low
+     - Open. Packets routed before a command need a mark that the command
+       sets, instead of the learning bit that a stored learned packet
+       clears.
+     - Unit test ``test_decide_commands.test_learn_frees_packet_being_stored``

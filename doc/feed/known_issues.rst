@@ -26,6 +26,26 @@ Failing tests and surviving faults
    * - ``test_targets.test_latency_25g``
      - The same latency miss, measured over a mix of message sizes on all 8
        feeds.
+   * - ``test_decide_commands.test_second_command_taken_in_four_cycles``
+     - A command for a feed whose previous command still waits for the
+       output's flush answer is taken only after that answer, about 300
+       cycles in the test and without bound while the strategy holds
+       ``tready`` low. The command port holds one command, so the commands
+       of every other feed wait behind it. The interface specification
+       takes every command within four cycles (design review row HC-2).
+   * - ``test_decide_commands.test_command_clears_lost_mark``
+     - A store refusal's lost mark outlives the gap it was set for. After
+       ``SET_EXPECTED`` has closed that gap, the next gap is declared lost
+       at once with no wait and no request (design review row HC-3).
+   * - ``test_decide_commands.test_filled_gap_clears_lost_mark``
+     - The same mark, when the gap it was set for is filled and the
+       delivery of the held chain opens a gap up to a heartbeat in the same
+       decision. The new gap is declared lost at once (row HC-3).
+   * - ``test_decide_commands.test_learn_frees_packet_being_stored``
+     - A packet routed to the store before ``LEARN`` and stored after it is
+       judged against the learned ``expected`` when the learned packet was
+       itself stored, and reaches the strategy. The LEARN row frees it
+       (design review row HC-4).
 
 Targets and checks not met or not run
 -------------------------------------
@@ -184,6 +204,33 @@ Features not built and weaknesses
        ``DISABLE``, ``SET_EXPECTED`` or ``LEARN`` is applied still reaches
        the strategy after the command. Only chains and gap markers are
        dropped.
+   * - Session end just after a loss on one line
+     - A session end declares the gap below it lost at once, without the
+       wait for the other line. When line A loses the last packets before
+       the end and line B carries them some cycles behind, their range gets
+       a gap marker and B's copies are freed as they arrive, although the
+       skew target asks for every packet lost on one line to be filled from
+       the other. The specification states both rules. Found by reasoning
+       and not run.
+   * - Checker coverage of the queues, bypass and flush
+     - ``gft_feed_decide_checker`` asserts the interlock, the record limits
+       and the queue room, but not that stage 1 took the entry that stage 3
+       wrote (only the decision-pipeline model checks that), and no bound
+       on ``COMMAND_PENDING``. The output checker leaves the flush count
+       and the resume point to the tests. The decision unit's tests of a
+       command in each phase of a delivery, of a command beside another
+       feed's chain read, of a reset during a flush and of a session end
+       during a flush run against the testbench's output model, which
+       delivers a chain whole. The output unit's own phases (the last
+       cell, a stale chain being dropped) are run only by the output unit's
+       test and the top-level command tests, and were checked here by
+       reading the RTL alone.
+   * - Store records with two feeds on separate lines
+     - The line-rate unit tests put one feed on both lines. Two feeds, one
+       a line, stored at the line rate while the output takes a command in
+       a cycle with a chance of 1, 0.5 and 0.2, passed without an
+       assertion, but the depth of four records a line still rests on the
+       wait budget and not on a proof.
    * - Session mismatch on a damaged packet
      - The session is compared at the header, before the packet's verdict.
        A copy whose session bytes were damaged on the line counts as a
