@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Port budgets of the layout units: the engine synthesized with its units kept, timed at their ports
-# Usage: tools/budgets.sh BUILD_DIR   (writes syn/pnr/budgets.tcl)
+# Usage: tools/budgets.sh BUILD_DIR [OUT]   (writes OUT, syn/pnr/budgets.tcl by default)
 # NUM_CORES sets the threads of synthesis.
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build="$(mkdir -p "$1" && cd "$1" && pwd)"
+out="$(realpath -m "${2:-$root/syn/pnr/budgets.tcl}")"
 : "${FLOW_HOME:?FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts}"
 cores="${NUM_CORES:-$(nproc)}"
 lib_dir="$FLOW_HOME/platforms/asap7/lib/NLDM"
@@ -31,4 +32,4 @@ BUDGET_NETLIST="$build/gft_toe.v" BUDGET_TOP=gft_toe BUDGET_SDC=syn/gft_toe.sdc 
   BUDGET_UNITS=syn/pnr/units.txt BUDGET_LIBS="${libs[*]}" BUDGET_OUT="$build/port_times.txt" \
   sta -no_splash -exit syn/pnr/port_times.tcl > "$build/times.log" 2>&1
 
-python3 syn/pnr/budgets.py "$build/port_times.txt" syn/pnr/budgets.tcl
+python3 syn/pnr/budgets.py "$build/port_times.txt" "$out"
