@@ -23,13 +23,16 @@ HEAD = """\
 # that come from or go to the engine's own ports carry the block's delays of syn/gft_toe.sdc.
 #
 # The figures come from timing the engine, synthesized with the units kept as modules, at the slow
-# corner with the block's constraints, clock uncertainty included, an ideal clock and no wire
-# delay. A net's room lies between its latest arrival and its earliest requirement. A quarter of
-# the room goes to each side, and the rest in proportion to the delay before and after the
-# boundary, so both sides keep the same share of their delay in hand and the figures stay in order
-# along a chain of units (the transmit last stage runs from the late-field unit's merge register
-# through the frame control, the MAC and the PCS in one cycle). Bits of one port share a figure
-# where it lies within a tenth of each bit's room (at most 30 ps) of that bit's own.
+# corner with the block's constraints, clock uncertainty included and an ideal clock. Wires have
+# no delay but for 100 ps on every net between units from its driver to its loads in other units,
+# for the port buffers of two separate layouts, the wire between them and the skew between the
+# leaves of two trees, and the boundary lies in the middle of it. A net's room lies between its
+# latest arrival and its earliest requirement, that crossing left out. A quarter of the room goes
+# to each side, and the rest in proportion to the delay before and after the boundary, so both
+# sides keep the same share of their delay in hand and the figures stay in order along a chain of
+# units (the transmit last stage runs from the late-field unit's merge register through the frame
+# control, the MAC and the PCS in one cycle). Bits of one port share a figure where it lies within
+# a tenth of each bit's room (at most 30 ps) of that bit's own.
 #
 # Inverters and buffers that synthesis put between units stand on one wire of the RTL, so the nets
 # they join carry one figure, and such a net from or to an engine port carries the block's delays.
@@ -51,6 +54,7 @@ def number(text):
 
 def read_times(path):
     clock = None
+    crossing = None
     nets = []
     glue = []
     with open(path) as handle:
@@ -59,6 +63,9 @@ def read_times(path):
             if line.startswith("clock "):
                 period, setup, hold = (float(word) for word in line.split()[1:])
                 clock = (period, setup, hold)
+                continue
+            if line.startswith("crossing "):
+                crossing = float(line.split()[1])
                 continue
             if line.startswith("glue "):
                 source, targets = re.match(r"^glue (\S+) to \{(.*)\}$", line).groups()
@@ -80,22 +87,24 @@ def read_times(path):
                 block[(direction, flag)] = float(value)
             nets.append({"name": match["name"], "arrival": number(match["arrival"]),
                          "required": number(match["required"]), "block": block, "members": members})
-    if clock is None:
-        raise ValueError(f"{path}: no clock line")
-    return clock, nets, glue
+    if clock is None or crossing is None:
+        raise ValueError(f"{path}: no clock or crossing line")
+    return (*clock, crossing), nets, glue
 
 
 def own_figures(net, clock):
     """(boundary, early, tolerance) of a net, or None if no path through it is timed."""
-    period, setup, hold = clock
+    period, setup, hold, crossing = clock
     block = net["block"]
     if ("input", "max") in block:
         return round(block[("input", "max")]), round(block[("input", "min")]), 0
     if ("output", "max") in block:
         return round(period - block[("output", "max")] - setup), round(hold - block[("output", "min")]), 0
-    arrival, required = net["arrival"], net["required"]
-    if arrival is None or required is None:
+    if net["arrival"] is None or net["required"] is None:
         return None
+    # The boundary lies in the middle of the crossing that port_times.tcl added to the net
+    arrival = net["arrival"] + crossing / 2
+    required = net["required"] - crossing / 2
     room = required - arrival
     after = period - setup - required
     total = arrival + after
@@ -175,7 +184,6 @@ def main():
             own[source] = own[target]
             representative.pop(target, None)
             joined.add((source, target))
-    period, setup, _ = clock
     for source in set(representative.values()):
         if own.get(source) is None or is_block_input(source) or is_block_output(source):
             for target in [t for t, s in representative.items() if s == source]:

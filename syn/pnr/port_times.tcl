@@ -175,12 +175,76 @@ foreach kind {setup hold} {
   }
 }
 
+# A unit laid out alone buffers its ports, its port delays count from the extreme leaves of its own
+# clock tree, and the wire between two units is unknown. Each net between units is therefore given
+# the delay of a crossing from its driver to every load in another unit, which the synthesized
+# engine does not have, and budgets.py puts the boundary in the middle of it. So a unit gets half a
+# crossing at each of its ports on top of its share of the room, which a path from an input straight
+# to an output needs most.
+set crossing_delay 100
+
+proc crossing_pins {net} {
+  set drivers {}
+  set loads {}
+  set iterator [$net pin_iterator]
+  while {[$iterator has_next]} {
+    set pin [$iterator next]
+    if {[$pin is_leaf]} {
+      if {[$pin is_driver]} {
+        lappend drivers $pin
+      } elseif {[$pin is_load]} {
+        lappend loads $pin
+      }
+      continue
+    }
+    set name [get_full_name $pin]
+    if {![info exists ::unit_of([file dirname $name])]} {
+      continue
+    }
+    set inside [get_nets -quiet $name]
+    if {$inside eq {}} {
+      continue
+    }
+    if {[get_property $pin direction] eq "output"} {
+      lappend drivers {*}[leaf_pins $inside driver]
+    } else {
+      lappend loads {*}[leaf_pins $inside load]
+    }
+  }
+  $iterator finish
+  return [list $drivers $loads]
+}
+
+array set crossed {}
+set crossings 0
+foreach path [array names unit_of] {
+  foreach unit_pin [get_pins -of_objects [get_cells $path]] {
+    if {[$unit_pin port_name] in {clk rst_n}} {
+      continue
+    }
+    set net [get_nets -quiet -of_objects $unit_pin]
+    if {$net eq {} || [info exists crossed([get_full_name $net])]} {
+      continue
+    }
+    set crossed([get_full_name $net]) 1
+    lassign [crossing_pins $net] drivers loads
+    foreach driver $drivers {
+      foreach load $loads {
+        set_assigned_delay -net -max -from $driver -to $load $crossing_delay
+        incr crossings
+      }
+    }
+  }
+}
+puts "crossing delay $crossing_delay on $crossings arcs"
+
 # Pin queries need the arrival and required times found first
 report_worst_slack -max
 sta::find_requireds
 
 set out [open $::env(BUDGET_OUT) w]
 puts $out "clock [get_property [get_clocks clk] period] $uncertainty(setup) $uncertainty(hold)"
+puts $out "crossing $crossing_delay"
 
 # Each net between units once: its driver's arrival, the earliest required time of its loads, the
 # block port delays where it meets a port of the engine, and the unit ports on it
