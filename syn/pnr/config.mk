@@ -32,6 +32,14 @@ export POST_CTS_TCL = $(PNR_ROOT)/syn/pnr/port_clock.tcl
 # which no repair follows, leave a repaired path above zero.
 export HOLD_SLACK_MARGIN = 10
 
+# A unit's own clock tree may be held to a skew bound (CTS_MAX_SKEW in ps, a column of units.txt).
+# Its port delays count from its earliest and latest leaves, so every port path pays the skew of the
+# unit's tree, twice over on a path from an input straight to an output, while in the engine those
+# paths end at other units' registers on one balanced tree.
+ifneq ($(CTS_MAX_SKEW),)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew $(CTS_MAX_SKEW)
+endif
+
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export PLACE_DENSITY ?= 0.55
