@@ -87,7 +87,19 @@ def check_unit(build, unit):
         for corner in ("WC", "BC"):
             if f"Corner: {corner}" not in text:
                 faults.append(f"6_finish.rpt has no paths of corner {corner}")
-    except (LookupError, json.JSONDecodeError) as error:
+        # Setup and hold at each corner, from the final database
+        corners = work / "corners.txt"
+        if not corners.is_file():
+            raise LookupError("missing corners.txt")
+        for line in corners.read_text().splitlines():
+            corner, setup, hold = line.split()
+            figures[f"setup_{corner}"], figures[f"hold_{corner}"] = float(setup), float(hold)
+        for corner in ("WC", "BC"):
+            for check in ("setup", "hold"):
+                value = need(figures, f"{check}_{corner}", "corners.txt")
+                if value < 0:
+                    faults.append(f"{check} slack {value:.1f} ps at {corner}")
+    except (LookupError, ValueError, json.JSONDecodeError) as error:
         faults.append(str(error))
 
     eq_status = work / "eq" / "status"
@@ -104,12 +116,15 @@ def main():
     build = Path(sys.argv[1])
     units = sys.argv[2:]
     failed = 0
-    print(f"{'unit':20} {'synth':>7} {'routed':>7} {'macros':>6} {'drc':>5} {'setup ps':>9} {'hold ps':>8} {'wall s':>7}  equivalence")
+    print(f"{'unit':20} {'synth':>7} {'routed':>7} {'macros':>6} {'drc':>5} {'setup WC':>9} {'hold WC':>8} "
+          f"{'setup BC':>9} {'hold BC':>8} {'wall s':>7}  equivalence")
+    nan = float("nan")
     for unit in units:
         figures, faults = check_unit(build, unit)
         print(f"{unit:20} {figures.get('netlist', '-'):>7} {figures.get('cells', '-'):>7} {figures.get('macros', '-'):>6} "
-              f"{figures.get('drc', '-'):>5} {figures.get('setup_ps', float('nan')):>9.1f} "
-              f"{figures.get('hold_ps', float('nan')):>8.1f} {figures['wall_s']:>7}  {figures['equivalence']}")
+              f"{figures.get('drc', '-'):>5} {figures.get('setup_WC', nan):>9.1f} {figures.get('hold_WC', nan):>8.1f} "
+              f"{figures.get('setup_BC', nan):>9.1f} {figures.get('hold_BC', nan):>8.1f} "
+              f"{figures['wall_s']:>7}  {figures['equivalence']}")
         for fault in faults:
             print(f"  FAIL {fault}")
         failed += bool(faults)
