@@ -24,6 +24,9 @@ macros=(fakeram7_256x256 fakeregfile_128x64)
 # Macros last, because the first library sets the time unit
 slow_libs=("${cell_libs[@]}")
 for macro in "${macros[@]}"; do slow_libs+=("$lib_dir/$macro.lib"); done
+fast_libs=()
+for lib in "${cell_libs[@]}"; do fast_libs+=("${lib/_SS_/_FF_}"); done
+for macro in "${macros[@]}"; do fast_libs+=("$lib_dir/$macro.lib"); done
 dont_use=('*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*')
 
 # Each line of units.txt names a unit and then any flow variables of its own (VAR=value)
@@ -74,6 +77,17 @@ for unit in "${units[@]}"; do
     NUM_CORES="$cores" OPENROAD_EXE=/usr/local/bin/laypnr > "$work/flow.log" 2>&1
   echo "$?" > "$work/flow.status"
   set -e
+
+  # Worst setup and hold slack at each corner of the final database
+  results="$work/flow/results/asap7/$unit/base"
+  if [[ -f "$results/6_final.odb" ]]; then
+    set +e
+    CORNER_DB="$results/6_final.odb" CORNER_SDC="$results/6_final.sdc" CORNER_SPEF="$results/6_final.spef" \
+      WC_LIBS="${slow_libs[*]}" BC_LIBS="${fast_libs[*]}" CORNER_OUT="$work/corners.txt" \
+      /usr/local/bin/laypnr -exit -no_init -threads "$cores" -no_splash "$root/syn/pnr/corner_slacks.tcl" \
+      > "$work/corners.log" 2>&1
+    set -e
+  fi
 
   # Routed netlist against the RTL
   routed="$work/flow/results/asap7/$unit/base/6_final.v"
