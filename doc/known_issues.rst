@@ -59,6 +59,45 @@ Targets and checks not met or not run
        the most, with every test module run again from random initial state
        and the engine's top level from three states. Its runs are already
        spread over every core.
+   * - Layout of the pool (``gft_tx_pool``)
+     - ``make pnr`` fails the pool on two checks. Synthesized alone against
+       its port budgets it has 45,651 cells, past the 40,000 of one layout
+       run, and its routed layout misses setup at the slow corner by 55.7 ps.
+       The failing path runs from the frame builder's read request
+       (``frame_pool_read``) across the die to a RAM macro of the cell store.
+       Its budget leaves the pool 462 ps, and the cells and wire to the macro
+       take 432 ps, with the spread of the clock tree and the macro's setup
+       time on top. This is the second layout, with the tree held to 15 ps of
+       skew. The first, without that bound and under port budgets that left
+       no room for port buffers, missed by 181.3 ps with 44,826 cells, and a
+       build for area, tried then, gave the same netlist as the default build.
+       The pool is not laid out in parts, because its own logic beside the
+       list unit is no module of its own.
+   * - Layout of the header unit (``gft_tx_header``)
+     - ``make pnr`` fails the header unit on setup at the slow corner by
+       53.2 ps and on hold at the fast corner by 2.3 ps. The setup path runs
+       from the frame control's build command (``build_header_cmd``) straight
+       to the first header word for the block unit (``header_build_first``),
+       which the port budgets give 619 ps. The unit's core is used to 4% so
+       that its edge holds its pins, and the path crosses it in a chain of
+       buffers. The hold path runs from a configuration input to a register.
+       This is the second layout, with the tree held to 15 ps of skew and a
+       placement density of 0.70; the first, with neither, missed setup by
+       141.3 ps and met hold.
+   * - Timing of the assembled engine
+     - ``make pnr`` lays out the units one by one, each against port budgets
+       that come from timing the synthesized engine with an ideal clock, no
+       wire delay and a fixed 100 ps for each net between units. The engine
+       is not assembled from the routed units, so a path between units is
+       checked only as the sum of its shares in the unit layouts, never as
+       one path with the routed netlists and their parasitics.
+   * - Reset distribution between units
+     - Each unit layout times the release of its reset against 1,280 ps for
+       the distribution from the synchronizer to the unit. That distribution
+       is not laid out. ``make synth`` times the release from the synchronizer
+       to every flop, but its netlist drives the 43,801 reset pins from one
+       inverter with no buffer tree, so it checks the logic on the way and not
+       the tree.
    * - Pool proof, list side
      - The pool's session lists are proved by k-induction at 4 cells
        (``whole_small`` task of ``make formal``). At 8 cells, the size of the
@@ -95,8 +134,9 @@ Features not built and weaknesses
        build for balanced area and speed, which spends all slack that the
        synthesis tool's layout estimate leaves, misses it in the same reports
        by 230 to 260 ps on several hundred endpoints (Goldfield-TOE design, Timing).
-       The layouts of ``make pnr`` synthesize each unit alone and meet the
-       clock after routing. The whole-engine builds have no layout.
+       The layouts of ``make pnr`` synthesize each unit alone, and all of
+       them but the pool and the header unit meet the clock after routing. The
+       whole-engine builds have no layout.
    * - Arms behind a committed order in the fault runs
      - The random fault runs arm only after the committed order ahead has
        ended, because the testbench cannot tell a retransmission's start

@@ -168,13 +168,13 @@ tools behind each step and their versions are in
 | Random run of 1,000 arms, 30% aborts, 10G | as at 25G | 1,000 accepted, none refused, 717 committed, no aborted frame accepted, no gap or duplicate | `make test` (`test_random_10g`) |
 | Random runs with link faults, slips, high BER, drains, freezes and removes | as above, every outcome | 25G: 1,500 accepted, 1,052 committed, every outcome seen; 10G: 400 accepted, 274 committed; cut committed frames reach the peer once, pool back to 512 cells | `make test` (`test_random_faults`, `test_random_faults_10g`) |
 | Longest ACK wait while orders fill the line and the peer sends data on every session | `ACK_BOUND` plus one frame | 297 cycles at 25G and 338 at 10G with `ACK_BOUND` 256, none late | `make test` (`test_range_ack_bound`) |
-| Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns | 0 ps | +392.7 ps, 0 failing endpoints, 294,026 cells (built for speed) | `make synth` |
+| Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns, 50 ps setup uncertainty | 0 ps | +353.3 ps, 0 failing endpoints, 296,862 cells (built for speed) | `make synth` |
 | Line and branch coverage, checkers and RAM models excluded | 90% each | 98.6% of lines, 98.6% of branches, 93 of 93 cover points, assertions on, every unit folder also from one random initial state and the top level from three | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 29 killed, 1 proved equivalent (M20), none waived | `make mutants` |
 | Formal proofs | pass | 7 of 7 engine tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells | `make formal` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
-| Units laid out with every net routed, no DRC, no negative slack, routed netlist equal | every unit | 22 of 22 units meet every check, see Layout | `make pnr` |
-| Synthesized netlist from unknown state, one top-level test | pass | passed in 923 cycles on the 292,962-cell netlist, control outputs known from reset | `make gate` |
+| Units laid out with every net routed, no DRC, no negative slack at either corner, routed netlist equal | every unit | 20 of 22 units meet every check and all 22 are equal to their RTL; the pool misses setup by 55.7 ps and has 45,651 cells, past 40,000, and the header unit misses setup by 53.2 ps and hold by 2.3 ps, see Layout | `make pnr` |
+| Synthesized netlist from unknown state, one top-level test | pass | passed in 923 cycles on the 296,862-cell netlist of `make synth`, control outputs known from reset | `make gate` |
 
 `make test` runs 288 engine tests, 185 in the 14 unit folders and 103 in the
 58 top-level modules, and all 288 passed in the last run. `make coverage` runs
@@ -183,11 +183,6 @@ from one random initial state and the top level from three. The figures above
 are from the last `.ci/run` on a clean clone of this design, which ran both
 blocks' lint, tests, elaboration, coverage, proofs and mutants in 50 minutes
 on eight cores, past the 30 minutes that CI aims at.
-
-The layout and gate-level figures above come from the design before three
-later changes: the start lane of host frames, the retransmission of a cut
-committed order and the frame length guard of the transmit MAC. Synthesis was
-run again on the changed design. Layout and the gate-level test were not.
 
 ## Status
 
@@ -215,27 +210,87 @@ receive buffer are past it too, so their parts are laid out instead, and their
 own modules only connect those parts. Every unit uses the one design config
 `syn/pnr/config.mk` for the ASAP7 platform of OpenROAD-flow-scripts and the
 one constraint file `syn/pnr/unit.sdc`. The few settings that differ per unit
-(core utilization and aspect ratio) are columns of `syn/pnr/units.txt`.
+(core utilization, aspect ratio, placement density, a bound on the skew of the
+unit's clock tree and the hold repair margin) are columns of
+`syn/pnr/units.txt`.
 
-A unit port carries one side of a path that crosses units, so the SDC gives
-it a fifth of the 2,560 ps period as its maximum input or output delay (512 ps)
-and 20 ps as its minimum delay. In the engine every register hangs on one
-balanced clock tree, so the register at the far end of a port path sees the
-clock about as late as the unit's own registers do. Timing the ports against
-an ideal clock instead made the large units miss hold at their inputs (by up
-to 211.7 ps), because the tree of a large unit reaches its registers some
-hundreds of picoseconds after the clock edge. We therefore time the ports
-against the unit's own tree once it is built. The hook
-`syn/pnr/port_clock.tcl` runs after clock tree synthesis, finds the unit's
-earliest and latest flip-flop clock pins, and reads the SDC again so that each port delay counts from the clock's arrival at one of them
-(`-reference_pin`), at each corner. Input hold and output setup count from the
-earliest leaf, input setup and output hold from the latest, so the far
+A path between two units is cut at the unit ports, and each unit is laid out
+against its own share of it. `syn/pnr/budgets.tcl` gives every unit port, or
+group of its bits, a boundary time after the clock edge. The unit that drives
+the port must settle it by then, so its output delay is the rest of the
+2,560 ps period, and every unit that reads it has the time from there to the
+period less the setup uncertainty, which is its input delay. The driving and
+the reading units carry the same figure, so the shares of a path add up to the
+period however many units it crosses. The longest such chain is the transmit
+last stage, which runs from the merge register of the late-field unit through
+the frame control, the MAC and the PCS to the block register in one cycle.
+Unit ports that are ports of the engine take the delays of `syn/gft_toe.sdc`,
+which are 1,100 ps on the strategy arm, late word, commit and abort inputs and
+512 ps on the other inputs and outputs, with 20 ps as the earliest change. A
+port that no row names carries a constant or is read by nothing in the engine.
+
+The figures come from the engine itself. `tools/budgets.sh` synthesizes it
+with the 22 units kept as modules, times that netlist at the unit ports under
+the block constraints and writes `budgets.tcl`. It is run by hand
+(`bash tools/budgets.sh build/budgets`, about 12 minutes on two cores) after
+any change of the RTL, the unit list or the block constraints. That timing has
+an ideal clock and no wire delay, but every net between units is given 100 ps
+from its driver to its loads in other units. This stands for what a crossing
+costs two separate layouts: a buffer at each port, the wire between them and
+the spread of the two clock trees. The boundary lies in the middle of the
+crossing, and the room that is left between the net's latest arrival and its
+earliest requirement is split so that both sides keep about the same share of
+their own delay in hand. For example, the MAC's frame-end signal to the frame
+control leaves the MAC 694 ps after the edge in the synthesized engine and,
+with the crossings on the paths behind it, is needed by 1,487 ps, so its
+boundary is 1,059 ps. A path from an input straight to an output of a unit
+gets at least its two half crossings, which it needs for its two port buffers.
+Inverters and buffers that synthesis placed between units stand on one wire of
+the RTL and do not split a net, while the gates of the engine's own between
+units (the OR of the event lines into the registers) take their delay out of
+the driving unit's share.
+
+In the engine every register hangs on one balanced clock tree, so the register
+at the far end of a port path sees the clock about as late as the unit's own
+registers do. The tree of a large unit reaches its registers some hundreds of
+picoseconds after the clock edge, so the ports are timed against the unit's own
+tree once it is built. The hook `syn/pnr/port_clock.tcl` runs after clock tree
+synthesis, finds the unit's earliest and latest flip-flop clock pins, and reads
+the SDC again so that each port delay counts from the clock's arrival at one of
+them (`-reference_pin`), at each corner. Input hold and output setup count from
+the earliest leaf, input setup and output hold from the latest, so the far
 register may sit anywhere on a tree as wide as the unit's. Before the tree the
 clock is ideal and the delays count from its edge. The hook also runs the
 timing repair that the flow would otherwise run straight after the clock tree,
-because that repair would pad the inputs for hold against the ideal clock. In
-the pool, for example, the earliest leaf sees the clock 334 ps after the edge
-at the fast corner and the latest 632 ps after it at the slow corner.
+because that repair would pad the inputs for hold against the ideal clock.
+Every port path of a unit thus pays the spread of its own tree. The tree
+builder spends skew on timing unless it is bounded, so the units whose first
+layout missed at their ports (the pool, the template unit, the receive store
+and the header unit) have their tree held to 15 ps of skew (`CTS_MAX_SKEW`).
+
+`rst_n` of a unit is the engine's synchronized reset, which clears every flop
+asynchronously. Before the clock tree it has no buffers and is not timed. Once
+the tree is built, the hook's second reading of the SDC makes it a synchronous
+input against the clock. Half the period (1,280 ps after the latest leaf) goes
+to the engine's distribution from the synchronizer to the unit, and the rest to
+the unit's own reset tree and the recovery time of its flops, so recovery and
+removal are timed at both corners and repaired with the other paths. At the
+engine level `make synth` times the release from the synchronizer to every
+flop as a recovery check (+2,155.2 ps at worst in the last run), but its
+netlist has no buffer tree on the reset, so that checks the logic on the way
+and not the tree. The distribution between the units is not laid out, because
+the engine is not assembled from its routed units (see the known issues).
+
+Both constraint files set a clock uncertainty of 50 ps for setup and 20 ps for
+hold, with the reasons beside the values. The clock is divided down from the
+SerDes and has about 20 ps of cycle jitter, and the skew between the unit trees
+and the on-chip variation, which the corner libraries do not model, take
+another 30 ps. A hold check sees the same edge at both ends, so it keeps only
+the 20 ps of skew and variation. Hold is repaired to 10 ps past its uncertainty
+(`HOLD_SLACK_MARGIN` in `syn/pnr/config.mk`, 25 ps in the register unit),
+because the wires of detailed routing, which no repair follows, can take that
+back. Every slack below is
+after the uncertainty.
 
 RAM macros are placed by `syn/pnr/macros.tcl` in columns from the left core
 edge, mirrored so that their pins face the core, with a 30 um channel between
@@ -253,49 +308,65 @@ placed there exactly.
 `syn/pnr/check_layout.py` reads the flow's reports and fails a unit
 whose synthesized netlist is over 40,000 cells, or that has an unrouted net, a
 router DRC or antenna violation, a negative setup or hold slack at either
-corner (slow for setup, fast for hold, both timed) or an equivalence check
-that does not end equal.
+corner or an equivalence check that does not end equal. The slacks of each
+corner come from `syn/pnr/corner_slacks.tcl`, which the layout script runs on
+the final database with its extracted parasitics.
 
-The last run of the layout script of `make pnr` over all 22 units, three
-units at a time with `NUM_CORES=3`, gave these figures, and every unit met
-every check. The window accounting part (`gft_rx_window`) changed after that
-run, so its row comes from a second run on its final RTL. On the RTL before
-the change (18,765 cells) it met every check as well. Cells are counted in the
-synthesized netlist and in the routed layout (buffers and tie cells included,
-fill cells left out). Slacks are the worst over the slow and fast corners at
-2,560 ps, and the wall time of a unit includes its synthesis and equivalence
-check.
+The last run of the layout script of `make pnr` over all 22 units, on this
+design and these constraints, ran three units at a time with `NUM_CORES=2` on
+a shared machine. Twenty units met every check, and every routed netlist was
+proved equal to its RTL. Two units were laid out a second time after a miss,
+with changed layout settings, and their rows are from that second layout. The register unit missed hold at the fast corner by 4.8 ps and then
+met it with hold repaired 25 ps past the uncertainty (`HOLD_SLACK_MARGIN`).
+The header unit missed setup at the slow corner by 141.3 ps and, with its tree
+held to 15 ps of skew and a placement density of 0.70, still misses. Cells
+are counted in the synthesized netlist and in the routed layout (buffers and
+tie cells included, fill cells left out). Slacks are at 2,560 ps after the
+clock uncertainty, and the wall time of a unit includes its synthesis and its
+equivalence check.
 
-| Unit | Cells, synthesized | Cells, routed | Macros | Router DRC | Setup slack (ps) | Hold slack (ps) | Equivalence | Wall time |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
-| pcs_tx | 885 | 1,169 | 0 | 0 | +942.9 | +39.0 | equal | 3 min |
-| mac_tx | 2,765 | 3,376 | 0 | 0 | +375.5 | +36.3 | equal | 4 min |
-| tx_template | 15,392 | 21,896 | 1 | 0 | +878.0 | +28.2 | equal | 7 min |
-| tx_header | 8,895 | 29,833 | 1 | 0 | +476.0 | +17.8 | equal | 6 min |
-| tx_late | 2,960 | 4,176 | 0 | 0 | +459.5 | +21.9 | equal | 2 min |
-| tx_fetch | 4,461 | 6,007 | 0 | 0 | +1368.2 | +16.8 | equal | 1 min |
-| tx_block | 2,378 | 3,842 | 0 | 0 | +223.3 | +18.6 | equal | 1 min |
-| tx_pool_copy | 4,047 | 5,254 | 0 | 0 | +1429.0 | +17.8 | equal | 1 min |
-| tx_frame_control | 5,047 | 9,731 | 0 | 0 | +849.0 | +15.8 | equal | 2 min |
-| tcp_tx_arm | 8,345 | 19,518 | 0 | 0 | +840.3 | +16.7 | equal | 9 min |
-| tcp_tx_status | 8,790 | 19,663 | 0 | 0 | +255.4 | +33.1 | equal | 4 min |
-| tcp_tx_timer | 28,402 | 43,529 | 0 | 0 | +419.5 | +11.3 | equal | 12 min |
-| tx_pool | 39,730 | 78,127 | 24 | 0 | +175.8 | +35.6 | equal | 17 min |
-| tx_arb | 9,150 | 12,047 | 0 | 0 | +703.2 | +16.2 | equal | 2 min |
-| pcs_rx | 1,868 | 2,383 | 0 | 0 | +1503.7 | +24.0 | equal | 1 min |
-| mac_rx | 1,673 | 2,090 | 0 | 0 | +1268.5 | +26.8 | equal | 1 min |
-| tcp_rx | 30,424 | 69,302 | 0 | 0 | +429.1 | +16.4 | equal | 13 min |
-| rx_store | 23,510 | 33,275 | 3 | 0 | +557.8 | +11.9 | equal | 5 min |
-| rx_window | 18,942 | 32,326 | 0 | 0 | +315.8 | +13.9 | equal | 4 min |
-| slowpath | 13,333 | 17,155 | 6 | 0 | +589.9 | +15.5 | equal | 3 min |
-| session_table | 20,604 | 40,833 | 0 | 0 | +733.0 | +22.1 | equal | 5 min |
-| regs | 12,695 | 29,481 | 0 | 0 | +817.1 | +18.0 | equal | 8 min |
+| Unit | Cells, synthesized | Cells, routed | Macros | Router DRC | Setup slack, slow (ps) | Hold slack, slow (ps) | Setup slack, fast (ps) | Hold slack, fast (ps) | Equivalence | Wall time |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
+| pcs_tx | 897 | 1,194 | 0 | 0 | +82.1 | +49.7 | +521.1 | +16.2 | equal | 1 min |
+| mac_tx | 3,343 | 3,979 | 0 | 0 | +63.7 | +39.1 | +117.8 | +14.1 | equal | 1 min |
+| tx_template | 15,365 | 23,689 | 1 | 0 | +70.2 | +49.6 | +129.0 | +12.9 | equal | 7 min |
+| tx_header | 9,004 | 31,643 | 1 | 0 | -53.2 | +10.3 | +238.2 | -2.3 | equal | 5 min |
+| tx_late | 3,486 | 4,766 | 0 | 0 | +140.3 | +45.8 | +332.6 | +12.0 | equal | 3 min |
+| tx_fetch | 4,462 | 6,679 | 0 | 0 | +58.8 | +39.9 | +95.2 | +10.1 | equal | 1 min |
+| tx_block | 2,486 | 4,176 | 0 | 0 | +75.4 | +45.9 | +130.4 | +8.6 | equal | 2 min |
+| tx_pool_copy | 4,006 | 5,487 | 0 | 0 | +226.2 | +43.1 | +372.0 | +11.1 | equal | 1 min |
+| tx_frame_control | 5,146 | 10,822 | 0 | 0 | +25.1 | +30.2 | +99.3 | +10.1 | equal | 2 min |
+| tcp_tx_arm | 8,349 | 20,582 | 0 | 0 | +58.5 | +32.9 | +144.9 | +10.4 | equal | 12 min |
+| tcp_tx_status | 8,632 | 19,074 | 0 | 0 | +16.8 | +40.7 | +73.0 | +14.0 | equal | 8 min |
+| tcp_tx_timer | 29,032 | 51,135 | 0 | 0 | +66.1 | +54.4 | +129.9 | +10.8 | equal | 5 min |
+| tx_pool | 45,651 | 85,451 | 24 | 0 | -55.7 | +39.7 | +135.3 | +13.7 | equal | 47 min |
+| tx_arb | 9,690 | 13,109 | 0 | 0 | +42.9 | +47.9 | +129.3 | +12.0 | equal | 9 min |
+| pcs_rx | 1,857 | 2,391 | 0 | 0 | +244.7 | +27.5 | +338.9 | +10.3 | equal | 1 min |
+| mac_rx | 1,676 | 2,209 | 0 | 0 | +616.1 | +43.8 | +684.4 | +10.6 | equal | 1 min |
+| tcp_rx | 30,549 | 71,781 | 0 | 0 | +119.2 | +43.8 | +204.8 | +9.4 | equal | 20 min |
+| rx_store | 24,166 | 35,637 | 3 | 0 | +64.2 | +46.4 | +131.8 | +12.7 | equal | 18 min |
+| rx_window | 19,007 | 33,004 | 0 | 0 | +80.7 | +48.0 | +486.1 | +11.4 | equal | 24 min |
+| slowpath | 13,355 | 17,288 | 6 | 0 | +47.3 | +56.0 | +241.8 | +12.8 | equal | 11 min |
+| session_table | 20,670 | 42,491 | 0 | 0 | +33.2 | +55.4 | +228.3 | +12.3 | equal | 13 min |
+| regs | 12,856 | 30,963 | 0 | 0 | +52.5 | +22.4 | +242.5 | +0.4 | equal | 4 min |
+
+Two units miss, and the known issues list both. The pool (`tx_pool`) has
+45,651 synthesized cells, past the 40,000 of one layout run, and misses setup
+at the slow corner by 55.7 ps on the path from the frame builder's read
+request across its die to a RAM macro of the cell store. Its port budget
+leaves the pool 462 ps for that path, and the cells and wire to the macro take
+432 ps before the spread of the tree and the macro's setup time. The header
+unit (`tx_header`) misses setup at the slow corner by 53.2 ps on a path from
+the frame control's build command straight to the first header word for the
+block unit, which its budget gives 619 ps, and hold at the fast corner by
+2.3 ps on a configuration input. Its core is used to 4% so that its edge holds
+its pins, and the path crosses it in a chain of buffers.
 
 `make gate` runs one top-level test on the full synthesized netlist of
 `make synth` with the ASAP7 cell models and our macro models, starting from
 unknown register values: an order through the strategy port, the PCS, MAC and
 peer model, with its acknowledgment. The control outputs are checked as
 known while reset is held and in the four cycles after it ends. The last
-run, on the 292,962-cell netlist of `make synth` of this design, passed in
-923 cycles with no error and took 5 minutes.
+run, on the 296,862-cell netlist of `make synth` of this design, passed in
+923 cycles with no error and took 9 minutes.
 [tools/README.rst](tools/README.rst) names the tools of these steps.
