@@ -232,7 +232,7 @@ port that no row names carries a constant or is read by nothing in the engine.
 The figures come from the engine itself. `tools/budgets.sh` synthesizes it
 with the 22 units kept as modules, times that netlist at the unit ports under
 the block constraints and writes `budgets.tcl`. It is run by hand
-(`bash tools/budgets.sh build/budgets`, about 12 minutes on two cores) after
+(`bash tools/budgets.sh build/budgets`, 5 to 12 minutes on two cores) after
 any change of the RTL, the unit list or the block constraints. That timing has
 an ideal clock and no wire delay, but every net between units is given 100 ps
 from its driver to its loads in other units. This stands for what a crossing
