@@ -1,5 +1,5 @@
 Known issues
-=====
+============
 This list holds every test that fails, every target that is missed, every
 feature that is not built yet and every weakness found by a probe or by
 reasoning, one row each with its reason. ``make test`` reads it: a failing test
@@ -218,7 +218,6 @@ Targets and checks not met or not run
        400 to 500 s alone. With the machine at a load of 25 to 30 it did
        not finish its last step within the 30-minute limit of the pool
        tasks and failed, and passed when run again at a load of about 20.
-=======
    * - Layout of the pool (``gft_tx_pool``)
      - ``make pnr`` fails the pool on two checks. Synthesized alone against
        its port budgets it has 45,651 cells, past the 40,000 of one layout
