@@ -1,5 +1,6 @@
 Known issues
 ============
+
 This list holds every test that fails, every target that is missed, every
 feature that is not built yet and every weakness found by a probe or by
 reasoning, one row each with its reason. ``make test`` reads it: a failing test
