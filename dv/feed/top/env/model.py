@@ -155,12 +155,26 @@ class FeedRecord:
 
 
 class Jump:
-    """A host command that moves a feed's expected sequence number."""
+    """A host command that moves a feed's expected sequence number.
 
-    def __init__(self, cycle, value=None, learn=False):
+    A strict jump is taken only where the stream leaves its own order, and
+    only to value or to one of candidates. Items that the output had before
+    the command may still follow it in order, so a strict jump also waits
+    past an item that only happens to carry the new sequence number.
+    """
+
+    def __init__(self, cycle, value=None, learn=False, strict=False, candidates=None):
         self.cycle = cycle
         self.value = value    # None: learned from the first packet
         self.learn = learn    # value to be taken from the records by learned_seq
+        self.strict = strict
+        self.candidates = candidates
+        self.taken = None     # sequence number it was taken at
+
+    def fits(self, seq):
+        if self.value is not None:
+            return seq == self.value
+        return self.candidates is not None and seq in self.candidates
 
 
 def learned_seq(records, feed, applied):
@@ -199,10 +213,22 @@ def walk(items, feeds, errors, jumps=None, end_open=False):
             continue
         expected = next_seq[item.feed]
         pending = [jump for jump in jumps.get(item.feed, []) if jump.cycle <= item.cycle]
-        if pending:
-            jump = pending[0]
+        loose = [jump for jump in pending if not jump.strict]
+        strict = [jump for jump in pending if jump.strict]
+        if loose:
+            jump = loose[0]
             if (jump.value is None and item.seq != expected) or jump.value == item.seq:
                 jumps[item.feed].remove(jump)
+                expected = item.seq
+        if strict and item.seq != expected:
+            fitting = [jump for jump in strict if jump.fits(item.seq)]
+            if fitting:
+                # A later command overrides the earlier ones still pending
+                chosen = fitting[-1]
+                chosen.taken = item.seq
+                for jump in strict:
+                    if jump.cycle <= chosen.cycle:
+                        jumps[item.feed].remove(jump)
                 expected = item.seq
         if item.seq != expected:
             errors.append((item.cycle, f"feed {item.feed}: {KIND_NAMES[item.kind]} {item.seq} where {expected} "

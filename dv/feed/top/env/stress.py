@@ -1,0 +1,633 @@
+"""Random stress of the whole feed handler, with the end checks of stream, store, counters and feed state."""
+
+import collections
+import os
+import random
+from dataclasses import dataclass, field
+
+import cocotb
+
+from . import regs
+from .model import Jump
+from .scenario import FAST_TICK, recovery_cycles, setup
+from .scoreboard import Scoreboard
+from .stream import KIND_END, KIND_GAP, KIND_MESSAGE
+from .tb import FEEDS, LINES, CheckError
+
+SKEW_MOST = 90
+SEGMENT_PAUSE = 2 * SKEW_MOST + 20
+DAMAGE_KINDS = ("fcs", "udp")
+PROFILES = ("single", "forty", "tiny", "mixed", "long")
+SHORT_PROFILES = ("single", "forty", "tiny")
+COMMAND_KINDS = ("forward", "back", "learn", "disable", "enable")
+COMMAND_WEIGHTS = (3, 2, 2, 3, 1)
+LEARN_WINDOW = 40000
+ARRIVAL_SLACK = 2000
+READY_CHOICES = (1.0, 1.0, 0.9, 0.6, (1, 0, 0, 0), (1, 1, 0), "stall")
+
+# A feed that gets every shortest packet while its gap waits for a silent server stores about one cell
+# every 8 cycles, so the timers are short and the quota high enough that no seed meets a refusal.
+GAP_WAIT = 4
+REQUEST_WAIT = 12
+TRIES = 2
+QUOTA = 200
+WATCHDOG_MARGIN = 100_000
+
+
+@dataclass
+class Segment:
+    index: int
+    start: int = 0
+    end: int = 0
+    skew: int = 0
+    profiles: tuple = ()
+    load: float = 1.0
+    feeds: tuple = ()
+    loss: tuple = (0.0, 0.0)
+    both_loss: float = 0.0
+    damage: tuple = (0.0, 0.0)
+    heartbeat: float = 0.0
+    ready: object = 1.0
+    stall: int = 0
+    server_drop: float = 0.0
+    server_mode: str = "split"
+    packets: int = 0
+    ends: list = field(default_factory=list)
+
+
+@dataclass
+class Command:
+    feed: int
+    kind: str
+    issued: int
+    applied: int = None
+    value: int = None
+    jump: Jump = None
+
+
+class Stress:
+    """Plans and runs random traffic on the bench, with host commands and backpressure on the way.
+
+    Everything is drawn from one generator seeded by the test, so a seed gives
+    the same run. Segments differ in skew (line B -90 to +90 cycles from A),
+    packet sizes, load, the feeds they use, per-line loss and damage, losses on
+    both lines, heartbeats, the server's behaviour and the strategy's tready.
+    """
+
+    def __init__(self, bench, board, seed, segment_cycles=(3000, 9000), stall_most=1000):
+        self.bench = bench
+        self.board = board
+        self.rng = random.Random(seed * 1009 + 17)
+        self.segment_cycles = segment_cycles
+        self.stall_most = stall_most if bench.speed_25g else int(stall_most * 2.5)
+        self.segments = []
+        self.commands = []
+        self.active = list(range(FEEDS))
+        self.ended = []
+        self.reserved = set()          # feeds that end later and get no commands
+        self.disabled = set()
+        self.tasks = []
+        self.heartbeat_copies = 0
+        self.data_due = collections.defaultdict(list)
+
+    # traffic plan
+    def sizes(self, profile):
+        exchange = self.bench.exchange
+        rng = self.rng
+        if profile == "single":
+            return [rng.randint(0, 40)]
+        if profile == "forty":
+            return [40] * rng.randint(1, 7)
+        if profile == "tiny":
+            return [rng.randint(0, 5) for _ in range(rng.randint(1, 3))]
+        if profile == "mixed":
+            return exchange.fit(12, 512)
+        return exchange.fit(200, 1400)
+
+    def fates(self, segment):
+        rng = self.rng
+        if rng.random() < segment.both_loss:
+            return ("lost", "lost")
+        fates = []
+        for line in range(LINES):
+            draw = rng.random()
+            if draw < segment.loss[line]:
+                fates.append("lost")
+            elif draw < segment.loss[line] + segment.damage[line]:
+                fates.append(rng.choice(DAMAGE_KINDS))
+            else:
+                fates.append("good")
+        return tuple(fates)
+
+    def draw_segment(self, index):
+        rng = self.rng
+        segment = Segment(index)
+        segment.skew = rng.randint(-SKEW_MOST, SKEW_MOST)
+        short = rng.random() < 0.4
+        if short:
+            segment.profiles = tuple(rng.sample(SHORT_PROFILES, rng.randint(1, 3)))
+            segment.load = rng.uniform(0.7, 1.3)
+            segment.feeds = tuple(rng.sample(self.active, min(len(self.active), rng.randint(1, 2))))
+        else:
+            segment.profiles = tuple(rng.sample(PROFILES, rng.randint(1, 4)))
+            segment.load = rng.uniform(0.4, 0.95)
+            segment.feeds = tuple(rng.sample(self.active, rng.randint(1, len(self.active))))
+        pattern = rng.choice(("clean", "lossA", "lossB", "both", "all"))
+        loss = [0.0, 0.0]
+        damage = [0.0, 0.0]
+        if pattern in ("lossA", "all"):
+            loss[0] = rng.uniform(0.01, 0.08)
+        if pattern in ("lossB", "all"):
+            loss[1] = rng.uniform(0.01, 0.08)
+        if pattern in ("both", "all"):
+            segment.both_loss = rng.uniform(0.005, 0.03)
+        if rng.random() < 0.6:
+            damage = [rng.uniform(0.0, 0.1) for _ in range(LINES)]
+        segment.loss = tuple(loss)
+        segment.damage = tuple(damage)
+        segment.heartbeat = rng.choice((0.0, 0.02, 0.1))
+        segment.server_drop = rng.choice((0.0, 0.0, 0.3, 1.0))
+        segment.server_mode = rng.choice(("split", "same"))
+        ready = rng.choice(READY_CHOICES)
+        if short and isinstance(ready, tuple):
+            ready = 0.9
+        if ready == "stall":
+            segment.stall = rng.randint(self.stall_most // 4, self.stall_most)
+            ready = 1.0
+        segment.ready = ready
+        return segment
+
+    def plan(self, segments, ends=0):
+        """Queue segments of traffic; ends feeds finish their session, each at the end of a random segment."""
+        bench = self.bench
+        publisher = bench.publisher
+        exchange = bench.exchange
+        rng = self.rng
+        end_at = collections.defaultdict(list)
+        for feed in rng.sample(self.active, ends):
+            end_at[rng.randint(1, segments - 1)].append(feed)
+            self.reserved.add(feed)
+        for index in range(segments):
+            segment = self.draw_segment(len(self.segments))
+            publisher.offsets = [max(0, segment.skew), max(0, -segment.skew)]
+            publisher.load = segment.load
+            segment.start = publisher.time
+            span = rng.randint(*self.segment_cycles)
+            if not bench.speed_25g:
+                span = int(span * 2.5)
+            while publisher.time < segment.start + span:
+                feed = rng.choice(segment.feeds)
+                packet = exchange.packet(feed, self.sizes(rng.choice(segment.profiles)))
+                self.data_due[feed].append(publisher.time)
+                publisher.publish(packet, fates=self.fates(segment))
+                segment.packets += 1
+                if segment.heartbeat and rng.random() < segment.heartbeat:
+                    fates = self.fates(segment)
+                    self.heartbeat_copies += sum(fate != "lost" for fate in fates)
+                    publisher.publish(exchange.heartbeat(rng.choice(segment.feeds)), fates=fates)
+            for feed in end_at[index]:
+                self.end_feed(segment, feed)
+            segment.end = publisher.time
+            self.segments.append(segment)
+            # The cycle watchdog: the traffic, then one recovery of the last gap and a drain with margin
+            bench.watchdog = max(bench.watchdog, segment.end + WATCHDOG_MARGIN)
+            bench.log.info("segment %d: cycles %d to %d, %d packets, skew %d, %s, load %.2f, feeds %s, loss %s, "
+                           "both %.3f, damage %s, heartbeat %.2f, tready %s, stall %d, server drop %.1f %s, ends %s",
+                           segment.index, segment.start, segment.end, segment.packets, segment.skew,
+                           "/".join(segment.profiles), segment.load, segment.feeds,
+                           tuple(round(value, 3) for value in segment.loss), segment.both_loss,
+                           tuple(round(value, 3) for value in segment.damage), segment.heartbeat, segment.ready,
+                           segment.stall, segment.server_drop, segment.server_mode, segment.ends)
+            publisher.wait(SEGMENT_PAUSE)
+
+    def end_feed(self, segment, feed):
+        """A few packets, the last one maybe lost on both lines, then the session end with one good copy at least."""
+        rng = self.rng
+        exchange = self.bench.exchange
+        publisher = self.bench.publisher
+        for _ in range(rng.randint(1, 3)):
+            packet = exchange.packet(feed, self.sizes(rng.choice(("single", "mixed"))))
+            fates = ("lost", "lost") if rng.random() < 0.4 else self.fates(segment)
+            publisher.publish(packet, fates=fates)
+        fates = rng.choice((("good", "good"), ("good", "lost"), ("lost", "good"), ("udp", "good"),
+                            ("good", "fcs")))
+        publisher.publish(exchange.end_session(feed), fates=fates)
+        segment.ends.append(feed)
+        self.active.remove(feed)
+        self.ended.append(feed)
+
+    def close(self):
+        """A good heartbeat on both lines for every feed still running, so that a loss at the tail shows."""
+        for feed in self.active:
+            self.bench.publisher.publish(self.bench.exchange.heartbeat(feed), fates=("good", "good"))
+            self.heartbeat_copies += 2
+
+    # run-time actions
+    def start(self, commands=False, command_until=0.7):
+        self.tasks.append(cocotb.start_soon(self._conditions()))
+        if os.environ.get("GFT_STRESS_PROBE"):
+            cocotb.start_soon(self._probe(int(os.environ["GFT_STRESS_PROBE"])))
+        if commands:
+            self.tasks.append(cocotb.start_soon(self._commands(command_until)))
+
+    def stop(self):
+        for task in self.tasks:
+            if not task.done():
+                task.cancel()
+        self.tasks = []
+
+    async def _conditions(self):
+        """tready and the server's behaviour follow the segment whose traffic is on the lines."""
+        bench = self.bench
+        server = bench.server
+        for segment in self.segments:
+            await bench.until(lambda: bench.cycle >= segment.start, 10**8, "segment start")
+            server.drop = segment.server_drop
+            server.mode = segment.server_mode
+            server.delay = self.rng.randint(100, 450)
+            if segment.stall:
+                bench.stream_ready.set(0.0)
+                await bench.cycles(segment.stall)
+            bench.stream_ready.set(segment.ready)
+        await bench.until(lambda: bench.cycle >= self.segments[-1].end, 10**8, "traffic end")
+        bench.stream_ready.set(1.0)
+        server.drop = 0.0
+
+    async def _probe(self, period):
+        """Store use per feed every period cycles, for finding where a run went wrong."""
+        bench = self.bench
+        while True:
+            await bench.cycles(period)
+            free = await bench.read(regs.STORE_FREE)
+            cells = [await bench.read(regs.feed_register("CELLS", feed)) for feed in range(FEEDS)]
+            states = [await bench.read(regs.feed_register("STATE", feed)) for feed in range(FEEDS)]
+            refused = await bench.counter("DECIDE_NO_CELLS")
+            bench.log.info("probe: free %d, cells %s, states %s, refusals %d", free, cells,
+                           [hex(state) for state in states], refused)
+
+    async def _commands(self, until):
+        bench = self.bench
+        rng = self.rng
+        first = self.segments[0].start
+        last = first + until * (self.segments[-1].end - first)
+        while True:
+            await bench.cycles(rng.randint(2000, 6000) if bench.speed_25g else rng.randint(4000, 12000))
+            if bench.cycle >= last:
+                return
+            # Only a feed with packets still to come can show where a command put it
+            soon = bench.cycle + 3000
+            choices = [feed for feed in self.active if feed not in self.reserved
+                       and sum(due > soon for due in self.data_due[feed]) >= 3]
+            if not choices:
+                return
+            feed = rng.choice(choices)
+            kind = rng.choices(COMMAND_KINDS, COMMAND_WEIGHTS)[0]
+            await self.command(feed, kind)
+
+    async def command(self, feed, kind):
+        """One host command on a feed as software gives it: CMD_VALUE, CMD, BUSY, then the state."""
+        bench = self.bench
+        rng = self.rng
+        exchange = bench.exchange.feeds[feed]
+        code = {"forward": regs.CMD_SET_EXPECTED, "back": regs.CMD_SET_EXPECTED, "learn": regs.CMD_LEARN,
+                "disable": regs.CMD_DISABLE, "enable": regs.CMD_ENABLE}[kind]
+        value = 0
+        if kind in ("forward", "back"):
+            _, expected = await bench.feed_state(feed)
+            # The message at value must exist, or the stream could not show the jump
+            if kind == "forward" and exchange.next_seq - 1 > expected:
+                value = min(exchange.next_seq - 1, expected + rng.randint(20, 200))
+            elif kind == "back" and expected > exchange.first_seq:
+                value = max(exchange.first_seq, expected - rng.randint(1, 60))
+            else:
+                kind = "learn"
+                code = regs.CMD_LEARN
+        if kind in ("forward", "back"):
+            await bench.write(regs.CMD_VALUE_LO, value & 0xFFFFFFFF)
+            await bench.write(regs.CMD_VALUE_HI, value >> 32)
+        command = Command(feed, kind, bench.cycle, value=value)
+        self.commands.append(command)
+        if kind in ("forward", "back"):
+            command.jump = Jump(command.issued, value, strict=True)
+            self.board.jumps[feed].append(command.jump)
+        elif kind == "learn":
+            command.jump = Jump(command.issued, strict=True, candidates=set())
+            self.board.jumps[feed].append(command.jump)
+        await bench.write(regs.CMD, code | feed << regs.CMD_FEED_SHIFT)
+        await bench.poll(regs.CMD_STATUS, regs.CMD_STATUS_BUSY, 0, limit=20000)
+        state = await bench.poll(regs.feed_register("STATE", feed), regs.STATE_COMMAND_PENDING, 0, limit=200000)
+        command.applied = bench.cycle
+        bench.log.info("cycle %d: %s on feed %d (value %d), applied by %d, FEED_STATE %#x", command.issued, kind,
+                       feed, value, command.applied, state)
+        if kind == "disable":
+            if state & regs.STATE_ENABLED:
+                bench.error(f"FEED_STATE {state:#x} after DISABLE of feed {feed} was applied")
+            self.disabled.add(feed)
+            await bench.cycles(rng.randint(500, 6000))
+            await self.command(feed, "enable")
+        elif kind == "enable":
+            self.disabled.discard(feed)
+            if not state & regs.STATE_ENABLED:
+                bench.error(f"FEED_STATE {state:#x} after ENABLE of feed {feed} was applied")
+
+    async def run(self, quiet=None):
+        """Wait for the traffic to end and the stream to go quiet."""
+        bench = self.bench
+        await bench.until(lambda: bench.cycle >= self.segments[-1].end, 10**8, "traffic")
+        await bench.until(lambda: not self.tasks or all(task.done() for task in self.tasks), 10**7,
+                          "commands")
+        self.stop()
+        await bench.drain(quiet=recovery_cycles(bench) if quiet is None else quiet)
+
+
+class StressCheck:
+    """End checks of a stress run against the reference model and the register map."""
+
+    def __init__(self, stress):
+        self.stress = stress
+        self.bench = stress.bench
+        self.board = stress.board
+
+    def command_cycles(self, feed):
+        return sorted(command.issued for command in self.stress.commands if command.feed == feed)
+
+    def excused(self, feed, arrival, cycle):
+        """A good copy before the feed's last command ahead of cycle may be wanted again by then."""
+        last = [issued for issued in self.command_cycles(feed) if issued <= cycle]
+        return bool(last) and arrival <= last[-1] + ARRIVAL_SLACK
+
+    def learn_candidates(self):
+        records = self.board.records()
+        for command in self.stress.commands:
+            if command.kind != "learn":
+                continue
+            for record in records:
+                packet = record.packet
+                if (packet is None or packet.feed != command.feed or packet.end or packet.heartbeat
+                        or not record.block_cycles):
+                    continue
+                if command.issued <= record.block_cycles[0] <= command.applied + LEARN_WINDOW:
+                    command.jump.candidates.add(packet.seq)
+
+    def good_copies(self):
+        """Per (feed, seq) the cycles at which a good copy ended, and whether it came from the server."""
+        copies = collections.defaultdict(list)
+        for record in self.board.records():
+            packet = record.packet
+            if packet is None or packet.end or not record.good:
+                continue
+            for seq in range(packet.seq, packet.last):
+                copies[(packet.feed, seq)].append((record.end_cycle, record.source, record.line))
+        return copies
+
+    def check_retries(self):
+        """Requests of one gap: first on REQUEST.LINE, then alternating, at most TRIES, REQUEST_WAIT apart.
+
+        Requests of a feed for the same first message with no host command between them belong to one
+        gap, since only a rise of expected starts a new count. A request never reaches past what the
+        exchange had sent, because a gap ends at a held packet or a heartbeat.
+        """
+        bench = self.bench
+        # Timers count ticks of the free-running microsecond, so a wait of N can end a tick early
+        wait = bench.timer_cycles(bench.request_wait - 1) - 20
+        by_feed = collections.defaultdict(list)
+        for request in bench.requests:
+            feed = bench.exchange.feed_by_session(request["session"])
+            if feed is not None:
+                by_feed[feed.index].append(request)
+        problems = 0
+        for feed, requests in by_feed.items():
+            run = []
+            for request in sorted(requests, key=lambda entry: entry["cycle"]):
+                wrong = []
+                last = bench.exchange.feeds[feed].next_seq
+                if request["seq"] + request["count"] > last:
+                    wrong.append(f"reaches past {last - 1}, the last message sent")
+                previous = run[-1] if run else None
+                if (previous is not None and previous["seq"] == request["seq"]
+                        and not any(previous["cycle"] < issued <= request["cycle"]
+                                    for issued in self.command_cycles(feed))):
+                    run.append(request)
+                else:
+                    run = [request]
+                wanted_line = (bench.request_line + len(run) - 1) % LINES
+                if request["line"] != wanted_line:
+                    wrong.append(f"try {len(run)} of its gap on line {request['line']}")
+                if len(run) > bench.request_tries:
+                    wrong.append(f"try {len(run)} where REQUEST.TRIES is {bench.request_tries}")
+                if previous is not None and len(run) > 1 and request["cycle"] - previous["cycle"] < wait:
+                    wrong.append(f"{request['cycle'] - previous['cycle']} cycles after the try before it")
+                if wrong:
+                    problems += 1
+                    if problems <= 10:
+                        bench.error(f"request in cycle {request['cycle']} for {request['seq']}+{request['count']} "
+                                    f"of feed {feed}: {', '.join(wrong)}")
+        return problems
+
+    def check(self, feeds, counters, end_open=False):
+        bench = self.bench
+        board = self.board
+        self.learn_candidates()
+        summary = board.check(feeds=feeds, allow_refused_gaps=True, end_open=end_open, strict_requests=False)
+        dropped_good = counters["DECIDE_NO_CELLS"] + counters["DECIDE_NOT_ADJACENT"]
+
+        # Gap markers. A copy that the server sent is always adjacent to what the feed waits for, so only a
+        # store refusal excuses a marker over it. A line's copy may also have been freed as not adjacent.
+        copies = self.good_copies()
+        over_line = over_answer = 0
+        for feed, markers in board.gaps.items():
+            for first, count, cycle in markers:
+                for seq in range(first, first + count):
+                    for end_cycle, source, line in copies.get((feed, seq), []):
+                        if end_cycle + ARRIVAL_SLACK >= cycle or self.excused(feed, end_cycle, cycle):
+                            continue
+                        if source == "answer" and not counters["DECIDE_NO_CELLS"]:
+                            over_answer += 1
+                            if over_answer <= 10:
+                                bench.error(f"feed {feed}: gap marker in cycle {cycle} covers message {seq}, which "
+                                            f"the server's answer brought good in cycle {end_cycle}")
+                        elif source != "answer" and not dropped_good:
+                            over_line += 1
+                            if over_line <= 10:
+                                bench.error(f"feed {feed}: gap marker in cycle {cycle} covers message {seq}, which "
+                                            f"line {line} brought good in cycle {end_cycle}")
+                        break
+
+        # Requests for what came good well before them, unless a copy was dropped on purpose
+        if not dropped_good:
+            for request in bench.requests:
+                feed = bench.exchange.feed_by_session(request["session"])
+                if feed is None:
+                    continue
+                for end_cycle, source, line in copies.get((feed.index, request["seq"]), []):
+                    if end_cycle + ARRIVAL_SLACK < request["cycle"] and not self.excused(feed.index, end_cycle,
+                                                                                         request["cycle"]):
+                        bench.error(f"request in cycle {request['cycle']} for {request['seq']}+{request['count']} "
+                                    f"of feed {feed.index}: line {line} brought it good in cycle {end_cycle}")
+                        break
+        self.check_retries()
+        for jumps in board.jumps_left.values():
+            for jump in jumps:
+                if jump.strict and jump.value is None:
+                    bench.log.info("LEARN in cycle %d was not seen as a jump (candidates %s)", jump.cycle,
+                                   sorted(jump.candidates)[:5])
+        return summary
+
+    async def registers(self, feeds, counters):
+        """Counters, interrupt causes, store and feed state against the stream, the lines and the model."""
+        bench = self.bench
+        board = self.board
+        stress = self.stress
+        assembler = board.assembler
+
+        def equal(name, value, wanted):
+            if value != wanted:
+                bench.error(f"{name} is {value}, {wanted} expected")
+
+        def within(name, value, low, high):
+            if not low <= value <= high:
+                bench.error(f"{name} is {value}, {low} to {high} expected")
+
+        items = assembler.items
+        markers = sum(item.kind == KIND_GAP for item in items)
+        ends = sum(item.kind == KIND_END for item in items)
+        cancels = sum(packet.bad for packet in assembler.packets) + assembler.empty_bad_ends
+        packets = len(assembler.packets) + assembler.empty_bad_ends
+
+        # A message group that ends in an empty transfer with packet_bad is either a message cut short or
+        # an empty message that closes a bad packet, and the register map does not say whether
+        # OUT_MESSAGE counts the first, so such groups give a range.
+        whole = cut = 0
+        group = []
+        for transfer in bench.stream.transfers:
+            group.append(transfer)
+            if not transfer.last:
+                continue
+            if group[0].kind == KIND_MESSAGE:
+                if transfer.keep == 0 and transfer.packet_bad:
+                    cut += 1
+                else:
+                    whole += 1
+            group = []
+        within("OUT_MESSAGE", counters["OUT_MESSAGE"], whole, whole + cut)
+        equal("OUT_GAP_MARKER", counters["OUT_GAP_MARKER"], markers)
+        equal("OUT_CANCEL", counters["OUT_CANCEL"], cancels)
+        equal("OUT_MALFORMED", counters["OUT_MALFORMED"], 0)
+        equal("HOST_TX_DROP", counters["HOST_TX_DROP"], 0)
+        equal("DECIDE_REQUEST", counters["DECIDE_REQUEST"], len(bench.requests))
+        equal("DECIDE_GAP_LOST", counters["DECIDE_GAP_LOST"], markers)
+        equal("DECIDE_BAD_PACKET", counters["DECIDE_BAD_PACKET"], cancels)
+        equal("DECIDE_SESSION_END", counters["DECIDE_SESSION_END"], ends)
+        within("DECIDE_STANDBY_USED", counters["DECIDE_STANDBY_USED"], 0, counters["DECIDE_BAD_PACKET"])
+        within("DECIDE_CUT", counters["DECIDE_CUT"], cancels, packets)
+        within("DECIDE_HEARTBEAT", counters["DECIDE_HEARTBEAT"], 0, stress.heartbeat_copies)
+        closing = sum(command.kind in ("forward", "back", "learn", "disable") for command in stress.commands)
+        closed = counters["DECIDE_GAP_FILLED"] + counters["DECIDE_GAP_LOST"]
+        within("DECIDE_GAP_OPEN", counters["DECIDE_GAP_OPEN"], closed, closed + closing)
+        if not any(command.kind == "disable" for command in stress.commands) and not stress.ended:
+            equal("DECIDE_DISABLED", counters["DECIDE_DISABLED"], 0)
+
+        fcs_frames = 0
+        for line in range(LINES):
+            line_counters = await bench.line_counters(line)
+            sent = [record for record in bench.drivers[line].sent if record.end_cycle is not None]
+            good = sum(record.fate in ("good", "udp") for record in sent)
+            fcs = sum(record.fate == "fcs" for record in sent)
+            udp = sum(record.fate == "udp" for record in sent)
+            requests = sum(request["line"] == line for request in bench.requests)
+            fcs_frames += fcs
+            name = "AB"[line]
+            equal(f"MAC_RX_GOOD {name}", line_counters["MAC_RX_GOOD"], good)
+            equal(f"MAC_RX_CRC_ERROR {name}", line_counters["MAC_RX_CRC_ERROR"], fcs)
+            for zero in ("MAC_RX_RUNT", "MAC_RX_OVERSIZE", "MAC_RX_CODE_ERROR", "PARSE_TO_HOST", "HOST_RX_DROP",
+                         "TX_HOST_FRAME", "TX_FAULT_FLUSH", "PCS_ERRORED_BLOCK", "PCS_HI_BER", "PCS_LOCK_LOST",
+                         "PCS_RX_LOCAL_FAULT"):
+                equal(f"{zero} {name}", line_counters[zero], 0)
+            equal(f"TX_REQUEST_FRAME {name}", line_counters["TX_REQUEST_FRAME"], requests)
+            within(f"PARSE_FEED_PACKET {name}", line_counters["PARSE_FEED_PACKET"], good, good + fcs)
+            within(f"PARSE_UDP_CHECKSUM_ERROR {name}", line_counters["PARSE_UDP_CHECKSUM_ERROR"], udp, udp + fcs)
+            within(f"PARSE_IP_CHECKSUM_ERROR {name}", line_counters["PARSE_IP_CHECKSUM_ERROR"], 0, fcs)
+            within(f"PARSE_LENGTH_ERROR {name}", line_counters["PARSE_LENGTH_ERROR"], 0, fcs)
+        within("DECIDE_SESSION_MISMATCH", counters["DECIDE_SESSION_MISMATCH"], 0, fcs_frames)
+
+        # Interrupt causes that follow a counter
+        status = await bench.read(regs.IRQ_STATUS)
+        for bit, name in ((regs.IRQ_GAP_LOST, "DECIDE_GAP_LOST"), (regs.IRQ_SESSION_END, "DECIDE_SESSION_END"),
+                          (regs.IRQ_STORE_FULL, "DECIDE_NO_CELLS"), (regs.IRQ_MALFORMED, "OUT_MALFORMED"),
+                          (regs.IRQ_SESSION_MISMATCH, "DECIDE_SESSION_MISMATCH")):
+            if bool(status & bit) != bool(counters[name]):
+                bench.error(f"IRQ_STATUS {status:#x} bit {bit:#x} with {name} {counters[name]}")
+        if status & regs.IRQ_HOST_RX_DROP:
+            bench.error(f"IRQ_STATUS {status:#x} shows HOST_RX_DROP")
+        mismatch = await bench.read(regs.SESSION_MISMATCH)
+        if bool(mismatch) != bool(counters["DECIDE_SESSION_MISMATCH"]):
+            bench.error(f"SESSION_MISMATCH {mismatch:#x} with DECIDE_SESSION_MISMATCH "
+                        f"{counters['DECIDE_SESSION_MISMATCH']}")
+
+        # Store and feed state
+        free = await bench.read(regs.STORE_FREE)
+        equal("STORE_FREE", free, 512)
+        states = {}
+        for feed in feeds:
+            state, expected = await bench.feed_state(feed)
+            cells = await bench.read(regs.feed_register("CELLS", feed))
+            states[feed] = (hex(state), expected, cells)
+            equal(f"FEED_CELLS of feed {feed}", cells, 0)
+            exchange = bench.exchange.feeds[feed]
+            if feed in stress.ended:
+                if state & 0x3FC or not state & regs.STATE_ENDED:
+                    bench.error(f"FEED_STATE {state:#x} of ended feed {feed}")
+                equal(f"FEED_EXPECTED of ended feed {feed}", expected, exchange.end_seq)
+            else:
+                equal(f"FEED_STATE of feed {feed}", state, regs.STATE_ENABLED)
+                equal(f"FEED_EXPECTED of feed {feed}", expected, exchange.next_seq)
+        return states
+
+
+def scaled(segments):
+    return max(2, int(segments * float(os.environ.get("GFT_TEST_SCALE", "1.0"))))
+
+
+def stress_seed(seed):
+    """The test's fixed seed, moved by GFT_STRESS_SEED_OFFSET for runs outside CI that look for new cases."""
+    return seed + 1000 * int(os.environ.get("GFT_STRESS_SEED_OFFSET", "0"))
+
+
+async def stress_setup(dut, name, speed_25g, seed, watchdog, quota=QUOTA, vlan=None):
+    bench, board = await setup(dut, name, speed_25g, seed=seed, watchdog=watchdog, vlan=vlan,
+                               bring_up=dict(tick_period=FAST_TICK, gap_wait=GAP_WAIT, request_wait=REQUEST_WAIT,
+                                             tries=TRIES, quota=quota))
+    return bench, board
+
+
+async def finish_stress(stress, end_open=False):
+    """The end checks; returns the summary and the counters."""
+    bench = stress.bench
+    check = StressCheck(stress)
+    counters = await bench.counters()
+    feeds = [feed.index for feed in bench.exchange.feeds]
+    summary = check.check(feeds, counters, end_open=end_open)
+    states = await check.registers(feeds, counters)
+    summary["counters"] = {name: value for name, value in counters.items() if value}
+    summary["feed_state"] = states
+    summary["commands"] = collections.Counter(command.kind for command in stress.commands)
+    summary["segments"] = len(stress.segments)
+    summary["stalls"] = bench.stream.stalls
+    bench.record(summary=summary, cycles=bench.cycle)
+    return summary, counters
+
+
+def new_board(bench):
+    """A fresh scoreboard after a reset, with the line records and requests of before it dropped."""
+    bench.stream.transfers.clear()
+    board = Scoreboard(bench)
+    bench.stream.on_transfer[:] = [board.assembler.push]
+    for driver in bench.drivers:
+        driver.sent.clear()
+    bench.requests.clear()
+    bench.server.requests.clear()
+    bench.server.answers.clear()
+    return board
+
+
+__all__ = ["Stress", "StressCheck", "stress_setup", "finish_stress", "new_board", "scaled", "stress_seed", "CheckError"]
