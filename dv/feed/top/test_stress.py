@@ -18,8 +18,14 @@ async def run_stress(dut, speed_25g, seed, segments, ends):
 
     # The seed must reach what the run is for
     expect(bench, counters["DECIDE_NO_CELLS"] == 0, f"DECIDE_NO_CELLS {counters['DECIDE_NO_CELLS']}")
-    for name in ("DECIDE_BAD_PACKET", "DECIDE_STANDBY_USED", "DECIDE_GAP_FILLED", "DECIDE_GAP_LOST",
-                 "DECIDE_REQUEST", "DECIDE_HEARTBEAT", "DECIDE_STORE", "DECIDE_SESSION_END"):
+    # A standby copy is used only when the earlier copy was stored and the later one cut through and
+    # found bad, which needs the output to free up between the two headers. At 10G the skew of at most
+    # 90 cycles is short against a packet, and the seed need not reach it.
+    wanted = ["DECIDE_BAD_PACKET", "DECIDE_GAP_FILLED", "DECIDE_GAP_LOST", "DECIDE_REQUEST", "DECIDE_HEARTBEAT",
+              "DECIDE_STORE", "DECIDE_SESSION_END"]
+    if speed_25g:
+        wanted.append("DECIDE_STANDBY_USED")
+    for name in wanted:
         expect(bench, counters[name] > 0, f"{name} is 0, the run missed it")
     expect(bench, bench.stream.stalls > 0, "tready never held a transfer back")
     bench.finish()

@@ -11,7 +11,8 @@ STALL_MOST = 4000
 
 async def run_pressure(dut, speed_25g, seed, segments):
     seed = stress_seed(seed)
-    bench, board = await stress_setup(dut, "stress_pressure", speed_25g, seed, watchdog=200_000, quota=QUOTA)
+    bench, board = await stress_setup(dut, "stress_pressure", speed_25g, seed, watchdog=200_000, quota=QUOTA,
+                                      request_line=1)
     stress = Stress(bench, board, seed, stall_most=STALL_MOST)
     stress.plan(scaled(segments), ends=1)
     stress.close()

@@ -7,10 +7,13 @@ from env.scenario import expect
 from env.stress import Stress, StressCheck, finish_stress, new_board, scaled, stress_seed, stress_setup
 from env.tb import FEEDS
 
+REQUEST_MAX = 8
+
 
 async def run_reset(dut, speed_25g, seed, segments):
     seed = stress_seed(seed)
-    bench, board = await stress_setup(dut, "stress_reset", speed_25g, seed, watchdog=200_000)
+    bench, board = await stress_setup(dut, "stress_reset", speed_25g, seed, watchdog=200_000,
+                                      request_max=REQUEST_MAX)
     stress = Stress(bench, board, seed)
     stress.plan(scaled(segments))
     stress.start(commands=True, command_until=1.0)
@@ -29,6 +32,7 @@ async def run_reset(dut, speed_25g, seed, segments):
     assembler.current = []
     if assembler.open_packet is not None:
         assembler.open_packet.bad = True
+        stress.cut_packet = assembler.open_packet.index
         assembler.open_packet = None
     cut_at = bench.cycle
     before = StressCheck(stress).check([feed.index for feed in bench.exchange.feeds], counters, end_open=True)
@@ -75,7 +79,7 @@ async def run_reset(dut, speed_25g, seed, segments):
     # A second run from the reset state, checked in full
     board = new_board(bench)
     await bench.configure(tick_period=bench.tick_period, gap_wait=bench.gap_wait, request_wait=bench.request_wait,
-                          tries=bench.request_tries)
+                          tries=bench.request_tries, request_max=REQUEST_MAX)
     for feed in range(FEEDS):
         await bench.start_feed(feed)
     bench.publisher.start_at(bench.cycle + 50)

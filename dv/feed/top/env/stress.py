@@ -1,6 +1,7 @@
 """Random stress of the whole feed handler, with the end checks of stream, store, counters and feed state."""
 
 import collections
+import json
 import os
 import random
 from dataclasses import dataclass, field
@@ -9,6 +10,7 @@ import cocotb
 
 from . import regs
 from .model import Jump
+from .mold import HEADER_BYTES, payload_offset
 from .scenario import FAST_TICK, recovery_cycles, setup
 from .scoreboard import Scoreboard
 from .stream import KIND_END, KIND_GAP, KIND_MESSAGE
@@ -21,7 +23,9 @@ PROFILES = ("single", "forty", "tiny", "mixed", "long")
 SHORT_PROFILES = ("single", "forty", "tiny")
 COMMAND_KINDS = ("forward", "back", "learn", "disable", "enable")
 COMMAND_WEIGHTS = (3, 2, 2, 3, 1)
+CLOSING_KINDS = ("forward", "back", "learn", "disable")
 LEARN_WINDOW = 40000
+LEARN_SLACK = 200
 ARRIVAL_SLACK = 2000
 READY_CHOICES = (1.0, 1.0, 0.9, 0.6, (1, 0, 0, 0), (1, 1, 0), "stall")
 
@@ -89,6 +93,10 @@ class Stress:
         self.tasks = []
         self.heartbeat_copies = 0
         self.data_due = collections.defaultdict(list)
+        self.cut_packet = None           # the stream packet a reset cut, if any
+        self.with_commands = False
+        self.commanding = False
+        self.command_until = 0
 
     # traffic plan
     def sizes(self, profile):
@@ -127,7 +135,9 @@ class Stress:
         if short:
             segment.profiles = tuple(rng.sample(SHORT_PROFILES, rng.randint(1, 3)))
             segment.load = rng.uniform(0.7, 1.3)
-            segment.feeds = tuple(rng.sample(self.active, min(len(self.active), rng.randint(1, 2))))
+            # Mostly one or two feeds at the line rate, sometimes all of them with their chains and timers
+            count = rng.choice((1, 1, 2, 2, 4, FEEDS))
+            segment.feeds = tuple(rng.sample(self.active, min(len(self.active), count)))
         else:
             segment.profiles = tuple(rng.sample(PROFILES, rng.randint(1, 4)))
             segment.load = rng.uniform(0.4, 0.95)
@@ -224,11 +234,14 @@ class Stress:
 
     # run-time actions
     def start(self, commands=False, command_until=0.7):
+        self.with_commands = commands
+        first = self.segments[0].start
+        self.command_until = first + command_until * (self.segments[-1].end - first)
         self.tasks.append(cocotb.start_soon(self._conditions()))
         if os.environ.get("GFT_STRESS_PROBE"):
             cocotb.start_soon(self._probe(int(os.environ["GFT_STRESS_PROBE"])))
         if commands:
-            self.tasks.append(cocotb.start_soon(self._commands(command_until)))
+            self.tasks.append(cocotb.start_soon(self._commands()))
 
     def stop(self):
         for task in self.tasks:
@@ -247,6 +260,9 @@ class Stress:
             server.delay = self.rng.randint(100, 450)
             if segment.stall:
                 bench.stream_ready.set(0.0)
+                # A command in the middle of a stall meets chains that wait for the output
+                if self.with_commands and self.rng.random() < 0.6:
+                    self.tasks.append(cocotb.start_soon(self._command_soon(segment.stall // 2)))
                 await bench.cycles(segment.stall)
             bench.stream_ready.set(segment.ready)
         await bench.until(lambda: bench.cycle >= self.segments[-1].end, 10**8, "traffic end")
@@ -265,24 +281,34 @@ class Stress:
             bench.log.info("probe: free %d, cells %s, states %s, refusals %d", free, cells,
                            [hex(state) for state in states], refused)
 
-    async def _commands(self, until):
+    async def _commands(self):
         bench = self.bench
         rng = self.rng
-        first = self.segments[0].start
-        last = first + until * (self.segments[-1].end - first)
-        while True:
+        while bench.cycle < self.command_until:
             await bench.cycles(rng.randint(2000, 6000) if bench.speed_25g else rng.randint(4000, 12000))
-            if bench.cycle >= last:
-                return
-            # Only a feed with packets still to come can show where a command put it
-            soon = bench.cycle + 3000
-            choices = [feed for feed in self.active if feed not in self.reserved
-                       and sum(due > soon for due in self.data_due[feed]) >= 3]
-            if not choices:
-                return
-            feed = rng.choice(choices)
-            kind = rng.choices(COMMAND_KINDS, COMMAND_WEIGHTS)[0]
-            await self.command(feed, kind)
+            await self._one_command()
+
+    async def _command_soon(self, delay):
+        await self.bench.cycles(delay)
+        await self._one_command()
+
+    async def _one_command(self):
+        """A random command on a random feed, unless another is under way or the time for them is over."""
+        bench = self.bench
+        rng = self.rng
+        if self.commanding or bench.cycle >= self.command_until:
+            return
+        # Only a feed with packets still to come can show where a command put it
+        soon = bench.cycle + 3000
+        choices = [feed for feed in self.active if feed not in self.reserved
+                   and sum(due > soon for due in self.data_due[feed]) >= 3]
+        if not choices:
+            return
+        self.commanding = True
+        try:
+            await self.command(rng.choice(choices), rng.choices(COMMAND_KINDS, COMMAND_WEIGHTS)[0])
+        finally:
+            self.commanding = False
 
     async def command(self, feed, kind):
         """One host command on a feed as software gives it: CMD_VALUE, CMD, BUSY, then the state."""
@@ -348,8 +374,10 @@ class StressCheck:
         self.bench = stress.bench
         self.board = stress.board
 
-    def command_cycles(self, feed):
-        return sorted(command.issued for command in self.stress.commands if command.feed == feed)
+    def command_cycles(self, feed, closing=False):
+        """Cycles of the host commands on a feed, or only of those that close its gap."""
+        return sorted(command.issued for command in self.stress.commands if command.feed == feed
+                      and (not closing or command.kind in CLOSING_KINDS))
 
     def excused(self, feed, arrival, cycle):
         """A good copy before the feed's last command ahead of cycle may be wanted again by then."""
@@ -357,17 +385,26 @@ class StressCheck:
         return bool(last) and arrival <= last[-1] + ARRIVAL_SLACK
 
     def learn_candidates(self):
+        """The packets a LEARN may land on: any copy whose header came in after the write of CMD, up to the
+        first good one after the command was applied, which ends learning whether it is cut through or
+        stored. A packet is routed once its MoldUDP64 header is in, so the header's block counts."""
         records = self.board.records()
         for command in self.stress.commands:
             if command.kind != "learn":
                 continue
+            headers = []
             for record in records:
                 packet = record.packet
-                if (packet is None or packet.feed != command.feed or packet.end or packet.heartbeat
-                        or not record.block_cycles):
+                if packet is None or packet.feed != command.feed or packet.end or packet.heartbeat:
                     continue
-                if command.issued <= record.block_cycles[0] <= command.applied + LEARN_WINDOW:
-                    command.jump.candidates.add(packet.seq)
+                header = record.byte_cycle(payload_offset(record.vlan) + HEADER_BYTES - 1)
+                if header is not None:
+                    headers.append((header, record))
+            first_good = [header for header, record in headers if record.good and header > command.applied]
+            last = min(first_good) + LEARN_SLACK if first_good else command.applied + LEARN_WINDOW
+            for header, record in headers:
+                if command.issued <= header <= last:
+                    command.jump.candidates.add(record.packet.seq)
 
     def good_copies(self):
         """Per (feed, seq) the cycles at which a good copy ended, and whether it came from the server."""
@@ -406,7 +443,7 @@ class StressCheck:
                 previous = run[-1] if run else None
                 if (previous is not None and previous["seq"] == request["seq"]
                         and not any(previous["cycle"] < issued <= request["cycle"]
-                                    for issued in self.command_cycles(feed))):
+                                    for issued in self.command_cycles(feed, closing=True))):
                     run.append(request)
                 else:
                     run = [request]
@@ -422,6 +459,37 @@ class StressCheck:
                     if problems <= 10:
                         bench.error(f"request in cycle {request['cycle']} for {request['seq']}+{request['count']} "
                                     f"of feed {feed}: {', '.join(wrong)}")
+        return problems
+
+    def check_cancels(self):
+        """Every cancelled packet needs a copy of its feed that a line damaged, begun before the packet's first
+        transfer and ended before its last.
+
+        The copies are matched by time rather than by range, because a bit flipped under a bad FCS can
+        change the sequence number or count that the header shows.
+        """
+        bench = self.bench
+        damaged = collections.defaultdict(list)
+        for record in self.board.records():
+            packet = record.packet
+            if (packet is not None and record.fate in DAMAGE_KINDS and record.block_cycles
+                    and record.end_cycle is not None):
+                damaged[packet.feed].append([record.block_cycles[0], record.end_cycle, False])
+        problems = 0
+        for packet in self.board.assembler.packets:
+            if not packet.bad or packet.index == self.stress.cut_packet:
+                continue
+            fitting = [copy for copy in damaged[packet.feed]
+                       if not copy[2] and copy[0] <= packet.start_cycle and copy[1] <= packet.end_cycle]
+            match = max(fitting, key=lambda copy: copy[1]) if fitting else None
+            if match is None:
+                problems += 1
+                if problems <= 10:
+                    first = packet.items[0].seq if packet.items else None
+                    bench.error(f"feed {packet.feed}: packet from message {first} cancelled in cycle "
+                                f"{packet.end_cycle}, and no damaged copy of the feed explains it")
+            else:
+                match[2] = True
         return problems
 
     def check(self, feeds, counters, end_open=False):
@@ -466,6 +534,7 @@ class StressCheck:
                                     f"of feed {feed.index}: line {line} brought it good in cycle {end_cycle}")
                         break
         self.check_retries()
+        self.check_cancels()
         for jumps in board.jumps_left.values():
             for jump in jumps:
                 if jump.strict and jump.value is None:
@@ -515,13 +584,17 @@ class StressCheck:
         equal("OUT_MALFORMED", counters["OUT_MALFORMED"], 0)
         equal("HOST_TX_DROP", counters["HOST_TX_DROP"], 0)
         equal("DECIDE_REQUEST", counters["DECIDE_REQUEST"], len(bench.requests))
-        equal("DECIDE_GAP_LOST", counters["DECIDE_GAP_LOST"], markers)
+        within("DECIDE_GAP_LOST", counters["DECIDE_GAP_LOST"], markers,
+               markers + sum(command.kind in CLOSING_KINDS for command in stress.commands))
         equal("DECIDE_BAD_PACKET", counters["DECIDE_BAD_PACKET"], cancels)
         equal("DECIDE_SESSION_END", counters["DECIDE_SESSION_END"], ends)
         within("DECIDE_STANDBY_USED", counters["DECIDE_STANDBY_USED"], 0, counters["DECIDE_BAD_PACKET"])
         within("DECIDE_CUT", counters["DECIDE_CUT"], cancels, packets)
         within("DECIDE_HEARTBEAT", counters["DECIDE_HEARTBEAT"], 0, stress.heartbeat_copies)
-        closing = sum(command.kind in ("forward", "back", "learn", "disable") for command in stress.commands)
+        # Every gap is closed by now. A host command closes one without a marker and drops the feed's
+        # markers that wait for the output, and the register map does not say whether such a gap counts
+        # as filled, so each command that can do so widens the range by one.
+        closing = sum(command.kind in CLOSING_KINDS for command in stress.commands)
         closed = counters["DECIDE_GAP_FILLED"] + counters["DECIDE_GAP_LOST"]
         within("DECIDE_GAP_OPEN", counters["DECIDE_GAP_OPEN"], closed, closed + closing)
         if not any(command.kind == "disable" for command in stress.commands) and not stress.ended:
@@ -559,6 +632,12 @@ class StressCheck:
                 bench.error(f"IRQ_STATUS {status:#x} bit {bit:#x} with {name} {counters[name]}")
         if status & regs.IRQ_HOST_RX_DROP:
             bench.error(f"IRQ_STATUS {status:#x} shows HOST_RX_DROP")
+        for mask in (status & -status, ~status & 0xFF, 0xFF):
+            await bench.write(regs.IRQ_MASK, mask)
+            await bench.cycles(3)
+            if bench.irq_level != bool(status & mask):
+                bench.error(f"feed_host_irq is {bench.irq_level} with IRQ_STATUS {status:#x} and IRQ_MASK {mask:#x}")
+        await bench.write(regs.IRQ_MASK, 0)
         mismatch = await bench.read(regs.SESSION_MISMATCH)
         if bool(mismatch) != bool(counters["DECIDE_SESSION_MISMATCH"]):
             bench.error(f"SESSION_MISMATCH {mismatch:#x} with DECIDE_SESSION_MISMATCH "
@@ -593,10 +672,12 @@ def stress_seed(seed):
     return seed + 1000 * int(os.environ.get("GFT_STRESS_SEED_OFFSET", "0"))
 
 
-async def stress_setup(dut, name, speed_25g, seed, watchdog, quota=QUOTA, vlan=None):
+async def stress_setup(dut, name, speed_25g, seed, watchdog, quota=QUOTA, vlan=None, request_line=0,
+                       request_max=None):
     bench, board = await setup(dut, name, speed_25g, seed=seed, watchdog=watchdog, vlan=vlan,
                                bring_up=dict(tick_period=FAST_TICK, gap_wait=GAP_WAIT, request_wait=REQUEST_WAIT,
-                                             tries=TRIES, quota=quota))
+                                             tries=TRIES, quota=quota, request_line=request_line,
+                                             request_max=request_max))
     return bench, board
 
 
@@ -614,7 +695,30 @@ async def finish_stress(stress, end_open=False):
     summary["segments"] = len(stress.segments)
     summary["stalls"] = bench.stream.stalls
     bench.record(summary=summary, cycles=bench.cycle)
+    if os.environ.get("GFT_STRESS_DUMP"):
+        dump(stress, os.environ["GFT_STRESS_DUMP"])
     return summary, counters
+
+
+def dump(stress, path):
+    """Stream, copies, requests and commands of a run as JSON, for reducing a failure to a short case."""
+    board = stress.board
+    bench = stress.bench
+    items = [dict(kind=item.kind, feed=item.feed, seq=item.seq, count=item.count, first=item.first_cycle,
+                  cycle=item.cycle, packet=item.packet, size=len(item.data)) for item in board.assembler.items]
+    packets = [dict(index=packet.index, feed=packet.feed, bad=packet.bad, start=packet.start_cycle,
+                    end=packet.end_cycle) for packet in board.assembler.packets]
+    copies = [dict(line=record.line, feed=record.packet.feed, seq=record.packet.seq, last=record.packet.last,
+                   end_packet=record.packet.end, sizes=[len(message) for message in record.packet.messages],
+                   source=record.source, fate=record.fate, start=record.start_cycle,
+                   first_block=record.block_cycles[0] if record.block_cycles else None, end=record.end_cycle)
+              for record in board.records() if record.packet is not None]
+    commands = [dict(feed=command.feed, kind=command.kind, issued=command.issued, applied=command.applied,
+                     value=command.value) for command in stress.commands]
+    requests = [dict(line=request["line"], cycle=request["cycle"], seq=request["seq"], count=request["count"],
+                     session=request["session"].decode()) for request in bench.requests]
+    with open(path, "w") as output:
+        json.dump(dict(items=items, packets=packets, copies=copies, commands=commands, requests=requests), output)
 
 
 def new_board(bench):
