@@ -26,6 +26,19 @@ Failing tests and surviving faults
    * - ``test_targets.test_latency_25g``
      - The same latency miss, measured over a mix of message sizes on all 8
        feeds.
+   * - ``test_end_behind_chains.test_end_heartbeats_25g``,
+       ``test_end_behind_chains.test_end_heartbeats_10g``,
+       ``test_end_behind_chains.test_end_packets_25g``
+     - The decision checker's ``a_record_free`` fires on both lines, about
+       once for each packet that follows a session end while front chains
+       of other feeds wait for an output read at one transfer in four (3 to
+       8 times a test). Without the session end it stays quiet. The stream,
+       counters and ``STORE_FREE`` come out right in these tests. The
+       random run test_stress_reset.test_stress_reset_25g met it first.
+   * - ``test_stress_reset.test_stress_reset_25g``
+     - The same ``a_record_free`` on line B at about cycle 82,630 of the
+       second run, when feed 6 ends its session while feed 3's long chain
+       is read at one transfer in four.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -81,8 +94,23 @@ Targets and checks not met or not run
    * - Random run, quota pressure and lost answers
      - The 20,000-packet random run (test_random.test_random_25g) ended
        with no store refusal and no gap marker, so it did not exercise a
-       refusal or a declared gap. Those are covered by the test_store,
-       test_requests and test_heartbeat modules.
+       refusal or a declared gap. The stress modules do (test_stress and
+       test_stress_commands declare gaps lost, test_stress_pressure through
+       refusals too), with fewer packets.
+   * - Stress checks where the store drops good copies
+     - A gap marker over a message that a line brought good is accepted in
+       a whole stress run once the store has refused a packet or freed one
+       as not adjacent, and over a server's copy once it has refused one,
+       since which copy was dropped cannot be seen at the ports. Request
+       timing is then unchecked as well. test_stress_pressure always runs
+       so, and the other stress runs whenever ``DECIDE_NOT_ADJACENT`` is
+       not zero.
+   * - Stress runs outside the checks
+     - The stress modules inject no line faults, truncated or aborted
+       frames, malformed packets, session mismatches or host frames, give
+       no host command to a feed that is about to end its session, and
+       start no new session on an ended feed. Other modules cover those
+       alone.
 
 Features not built and weaknesses
 ---------------------------------
@@ -184,6 +212,43 @@ Features not built and weaknesses
        ``DISABLE``, ``SET_EXPECTED`` or ``LEARN`` is applied still reaches
        the strategy after the command. Only chains and gap markers are
        dropped.
+   * - ``OUT_MESSAGE`` over a message cut short
+     - The register map does not say whether ``OUT_MESSAGE`` counts a
+       message whose packet's data ends inside it, which the strategy sees
+       as its first transfers closed by an empty transfer with
+       ``packet_bad``. An empty last message of a bad packet and the extra
+       transfer that ends a bad packet with no message open also look the
+       same on the stream, told apart only by ``seq``. The stress checks
+       accept a count between the two readings (test_stress_reset at 10G
+       saw 595 where its stream held 596 such groups).
+   * - A gap closed by a host command
+     - The register map does not say whether a gap that ``DISABLE``,
+       ``SET_EXPECTED`` or ``LEARN`` closes without a marker counts as
+       ``DECIDE_GAP_FILLED`` ("a gap closed without loss"). The design counts
+       it in neither ``DECIDE_GAP_FILLED`` nor ``DECIDE_GAP_LOST``
+       (``DECIDE_GAP_OPEN`` 37 with 36 filled or lost, test_stress_pressure
+       at 10G with seed 1062), and the stress checks accept that.
+   * - Timer resolution
+     - ``GAP_WAIT`` and ``REQUEST_WAIT`` are given in µs, and the
+       specification does not say that a wait counts ticks of the free
+       running microsecond, so that it can end up to one tick early. A
+       retry came 475 cycles after the try before it with a
+       ``REQUEST_WAIT`` of 12 ticks of 40 cycles (test_stress_reset at 10G).
+       The stress checks allow one tick less.
+   * - ``LEARN`` across ``DISABLE`` and ``ENABLE``
+     - The Host commands table does not say whether ``DISABLE`` ends a
+       ``LEARN`` that waits. The design keeps ``LEARNING`` set through
+       ``DISABLE`` (``FEED_STATE`` 0x4) and after ``ENABLE`` (0x5), so the
+       first data packet after ``ENABLE`` sets ``expected``, and the
+       messages the lines brought while the feed was disabled are skipped
+       without a marker (test_stress_pressure at 25G with seed 4061: 69 to
+       81). The stress checks accept it.
+   * - ``expected`` after a session end
+     - The specification does not say what ``expected`` is after a session
+       end, nor what ``ENABLE`` of an ended feed starts from, although a
+       new session of the exchange starts its own numbering. The feed
+       reads the session end's sequence number (test_end_state), which the
+       stress checks require.
    * - Session mismatch on a damaged packet
      - The session is compared at the header, before the packet's verdict.
        A copy whose session bytes were damaged on the line counts as a

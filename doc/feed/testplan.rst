@@ -267,6 +267,84 @@ on the gap timers.
        feed quota of 40 cells and random ``tready``: the stream equals the
        exchange's with gap markers only where no copy came, and the store
        ends empty.
+   * - ``test_stress``
+     - Random segments over the 8 feeds, 16 at 25G and 10 at 10G. Each
+       segment draws line B's skew from -90 to +90 cycles, packet sizes
+       (one message of 0 to 40 bytes, 1 to 7 of 40, 1 to 3 of 0 to 5, a 12
+       to 512 mix, 200 to 1,400), a load up to back to back, the feeds it
+       uses (mostly one or two for short packets), loss on A, B or both, FCS and
+       UDP checksum damage per line, heartbeats, a server that ignores
+       none, some or all requests, and ``tready`` always high, random, in a
+       pattern or held low for up to 1,000 cycles (2,500 at 10G). At loads
+       at or above the line rate both line queues grow, and losses and
+       server answers on one line add to the skew, up to about 3,000 cycles
+       in some seeds. Two feeds end their session, some over a loss just
+       below the end. The run
+       must reach a cancelled packet, filled and lost gaps, requests,
+       heartbeats, stored packets and, at 25G, a used standby copy, with no
+       store refusal.
+   * - ``test_stress_commands``
+     - The same with ``DISABLE`` (``ENABLE`` 500 to 6,000 cycles later),
+       ``SET_EXPECTED`` up to 200 messages ahead or 60 back, ``LEARN`` and
+       ``ENABLE`` on a random feed every 2,000 to 6,000 cycles (twice that
+       at 10G) and in the middle of most ``tready`` stalls, each written as
+       software does and followed until ``COMMAND_PENDING`` clears. At 10G
+       every frame has an 802.1Q tag.
+   * - ``test_stress_pressure``
+     - The commands run with a feed quota of 24 cells, ``tready`` held low
+       for up to 4,000 cycles, so that the store refuses packets and gaps
+       are declared lost through refusals, and the first request of a gap
+       on line B.
+   * - ``test_stress_reset``
+     - The commands run with ``REQUEST_MAX`` 8, cut by a reset of 2 to 40
+       cycles at 40 to 80% of its traffic. The stream up to the reset must be a correct prefix,
+       the packet the reset cuts counting as cancelled. A read of ``ID``,
+       ``FEED_STATE`` or ``STORE_FREE`` starts in the first cycle after
+       the reset, every feed reads its reset state, the counters read zero
+       and ``STORE_FREE`` 512 after ``INIT_DONE``, and a second run with a
+       session end follows, checked in full.
+   * - ``test_end_behind_chains``
+     - Front chains of feeds 0 to 3 wait behind a full output that is then
+       read at one transfer in four, while feed 6 sends two short packets
+       and its session end on both lines, B 83 cycles behind, followed by
+       heartbeats of feeds 0 to 4 (and at 25G also by six packets of feed
+       4). Every message once with the marker in place, and no assertion of
+       the decision checker while the end waits for its marker.
+   * - ``test_end_state``
+     - A session end on both lines: ``FEED_STATE`` shows ``ENDED`` and not
+       ``ENABLED``, since an ended feed takes no packets, and ``ENABLE``
+       gives 0x1.
+
+The four stress modules share their end checks. The walk above runs on every
+feed. A jump of a host command is taken only where the stream leaves its own
+order, because what the output held before the command may still follow it in
+order, and a ``LEARN`` may only land on a copy whose MoldUDP64 header came in
+after the write of ``CMD``, up to the first good copy after the command was
+applied that did not come while the feed was disabled. A gap marker over a
+copy that came good well before it is an error unless a host command on the
+feed came after that copy, and for a server's copy unless the store refused a
+packet, for a line's copy unless a packet was refused or freed as not
+adjacent. The requests of one gap (the same first message, no host command
+between them) start on ``REQUEST.LINE``, alternate, number at most
+``REQUEST.TRIES``, are at least one ``REQUEST_WAIT`` less one tick apart and
+never reach past the exchange's last message. A cancelled packet must be
+explained by a copy of its feed that a line damaged, begun before the packet's
+first transfer and ended before its last (by time, since a bit flipped under a
+bad FCS can change the range the header shows). The counters must agree with
+the stream, the lines and the requests: ``OUT_GAP_MARKER`` with the markers,
+``DECIDE_GAP_LOST`` with them and at most one more for each host command
+(which drops the feed's markers that wait for the output), ``DECIDE_GAP_OPEN``
+with the gaps filled or lost in the same way, ``OUT_CANCEL`` and
+``DECIDE_BAD_PACKET`` with the cancelled packets, ``DECIDE_REQUEST`` and
+``TX_REQUEST_FRAME`` with the request frames, ``MAC_RX_GOOD`` and
+``MAC_RX_CRC_ERROR`` with the frames each line sent, the parser's counters
+within what the damaged frames allow, and no count where nothing was sent. So
+must the interrupt causes and ``feed_host_irq`` under three masks. At the end
+``STORE_FREE`` is 512, every ``FEED_CELLS`` 0, and each feed reads
+``FEED_STATE`` 0x1 and ``FEED_EXPECTED`` at the exchange's next sequence
+number, or 0x2 (``ENDED`` alone) and the session end's. The cycle watchdog
+stops a run 100,000 cycles after its last packet was due.
+``GFT_STRESS_SEED_OFFSET`` moves every seed for runs outside CI.
 
 Each test that measures a target prints one line for it that starts with
 ``target`` and names the target and the test, followed by its figures (for

@@ -384,6 +384,22 @@ class StressCheck:
         last = [issued for issued in self.command_cycles(feed) if issued <= cycle]
         return bool(last) and arrival <= last[-1] + ARRIVAL_SLACK
 
+    def disabled_windows(self, feed):
+        """(write of DISABLE, ENABLE applied) of every time the host disabled the feed."""
+        windows = []
+        start = None
+        for command in sorted(self.stress.commands, key=lambda entry: entry.issued):
+            if command.feed != feed:
+                continue
+            if command.kind == "disable" and start is None:
+                start = command.issued
+            elif command.kind == "enable" and start is not None:
+                windows.append((start, command.applied))
+                start = None
+        if start is not None:
+            windows.append((start, 10**12))
+        return windows
+
     def learn_candidates(self):
         """The packets a LEARN may land on: any copy whose header came in after the write of CMD, up to the
         first good one after the command was applied, which ends learning whether it is cut through or
@@ -400,7 +416,10 @@ class StressCheck:
                 header = record.byte_cycle(payload_offset(record.vlan) + HEADER_BYTES - 1)
                 if header is not None:
                     headers.append((header, record))
-            first_good = [header for header, record in headers if record.good and header > command.applied]
+            # A packet that comes while the feed is disabled is dropped and leaves it learning
+            disabled = self.disabled_windows(command.feed)
+            first_good = [header for header, record in headers if record.good and header > command.applied
+                          and not any(low <= header <= high for low, high in disabled)]
             last = min(first_good) + LEARN_SLACK if first_good else command.applied + LEARN_WINDOW
             for header, record in headers:
                 if command.issued <= header <= last:
@@ -654,8 +673,7 @@ class StressCheck:
             equal(f"FEED_CELLS of feed {feed}", cells, 0)
             exchange = bench.exchange.feeds[feed]
             if feed in stress.ended:
-                if state & 0x3FC or not state & regs.STATE_ENDED:
-                    bench.error(f"FEED_STATE {state:#x} of ended feed {feed}")
+                equal(f"FEED_STATE of ended feed {feed}", state, regs.STATE_ENDED)
                 equal(f"FEED_EXPECTED of ended feed {feed}", expected, exchange.end_seq)
             else:
                 equal(f"FEED_STATE of feed {feed}", state, regs.STATE_ENABLED)
@@ -696,7 +714,7 @@ async def finish_stress(stress, end_open=False):
     summary["stalls"] = bench.stream.stalls
     bench.record(summary=summary, cycles=bench.cycle)
     if os.environ.get("GFT_STRESS_DUMP"):
-        dump(stress, os.environ["GFT_STRESS_DUMP"])
+        dump(stress, os.environ["GFT_STRESS_DUMP"].replace(".json", f"_{bench.name}.json"))
     return summary, counters
 
 
