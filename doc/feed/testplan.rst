@@ -300,9 +300,12 @@ on the gap timers.
        cycles at 40 to 80% of its traffic. The stream up to the reset must be a correct prefix,
        the packet the reset cuts counting as cancelled. A read of ``ID``,
        ``FEED_STATE`` or ``STORE_FREE`` starts in the first cycle after
-       the reset, every feed reads its reset state, the counters read zero
-       and ``STORE_FREE`` 512 after ``INIT_DONE``, and a second run with a
-       session end follows, checked in full.
+       the reset, and every feed reads its reset state. A second reset
+       comes during the store's initialization sweep, after a write of
+       ``TICK_PERIOD``, which reads its reset value in the first cycle after
+       it. ``STORE_FREE`` reads 0 until ``INIT_DONE`` and 512 after it, the
+       counters read zero, and a second run with a session end follows,
+       checked in full.
    * - ``test_end_behind_chains``
      - Front chains of feeds 0 to 3 wait behind a full output that is then
        read at one transfer in four, while feed 6 sends two short packets

@@ -1,4 +1,4 @@
-"""The random stress with host commands, cut by a reset in mid-traffic, then run again from the reset state."""
+"""The random stress with host commands, cut by a reset in mid-traffic and again in the store's sweep, then run again."""
 
 import cocotb
 
@@ -63,6 +63,17 @@ async def run_reset(dut, speed_25g, seed, segments):
         cells = await bench.read(regs.feed_register("CELLS", feed))
         expect(bench, (state, expected, cells) == (0, 1, 0),
                f"feed {feed}: FEED_STATE {state:#x}, FEED_EXPECTED {expected}, FEED_CELLS {cells} after reset")
+
+    # A second reset while the store still sweeps, with a register write to undo
+    await bench.write(regs.TICK_PERIOD, 1234)
+    sweeping = not (await bench.read(regs.STATUS)) & regs.STATUS_INIT_DONE
+    again = rng.randint(2, 40)
+    value = await bench.reset(cycles=again, access=lambda: bench.read(regs.TICK_PERIOD))
+    expect(bench, value == regs.TICK_PERIOD_RESET,
+           f"TICK_PERIOD read {value} in the first cycle after a second reset of {again} cycles")
+    bench.record(second_reset=dict(hold=again, during_sweep=sweeping))
+    free = await bench.read(regs.STORE_FREE)
+    expect(bench, free == 0, f"STORE_FREE {free} before INIT_DONE")
     await bench.poll(regs.STATUS, regs.STATUS_INIT_DONE, regs.STATUS_INIT_DONE, limit=5000)
     free = await bench.read(regs.STORE_FREE)
     expect(bench, free == 512, f"STORE_FREE {free} after INIT_DONE")

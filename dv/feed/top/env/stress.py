@@ -436,6 +436,33 @@ class StressCheck:
                 copies[(packet.feed, seq)].append((record.end_cycle, record.source, record.line))
         return copies
 
+    def check_requested(self):
+        """With no store refusal a gap is declared lost only after its requests, the first of which asks
+        for the marker's first message. A session end declares its gaps at once, so a feed's markers after
+        its session end came in are left out."""
+        bench = self.bench
+        ends = {}
+        for record in self.board.records():
+            if record.packet is not None and record.packet.end and record.block_cycles:
+                feed = record.packet.feed
+                ends[feed] = min(ends.get(feed, 10**12), record.block_cycles[0])
+        asked = collections.defaultdict(list)
+        for request in bench.requests:
+            feed = bench.exchange.feed_by_session(request["session"])
+            if feed is not None:
+                asked[(feed.index, request["seq"])].append(request["cycle"])
+        problems = 0
+        for feed, markers in self.board.gaps.items():
+            for first, count, cycle in markers:
+                if cycle >= ends.get(feed, 10**12):
+                    continue
+                if not any(asked_at < cycle for asked_at in asked[(feed, first)]):
+                    problems += 1
+                    if problems <= 10:
+                        bench.error(f"feed {feed}: gap marker for {first}+{count} in cycle {cycle} with no request "
+                                    f"for {first} before it")
+        return problems
+
     def check_retries(self):
         """Requests of one gap: first on REQUEST.LINE, then alternating, at most TRIES, REQUEST_WAIT apart.
 
@@ -552,6 +579,8 @@ class StressCheck:
                         bench.error(f"request in cycle {request['cycle']} for {request['seq']}+{request['count']} "
                                     f"of feed {feed.index}: line {line} brought it good in cycle {end_cycle}")
                         break
+        if not counters["DECIDE_NO_CELLS"]:
+            self.check_requested()
         self.check_retries()
         self.check_cancels()
         for jumps in board.jumps_left.values():
