@@ -101,10 +101,12 @@ Targets and checks not met or not run
      - A gap marker over a message that a line brought good is accepted in
        a whole stress run once the store has refused a packet or freed one
        as not adjacent, and over a server's copy once it has refused one,
-       since which copy was dropped cannot be seen at the ports. Request
-       timing is then unchecked as well. test_stress_pressure always runs
-       so, and the other stress runs whenever ``DECIDE_NOT_ADJACENT`` is
-       not zero.
+       since which copy was dropped cannot be seen at the ports. The check
+       that no request asks for a message that came good is then off too.
+       Copies are freed as not adjacent in most runs (172 to 369 in the 25G
+       stress runs), so only the server's copies and the rule that every
+       declared gap was requested first still hold there.
+       test_stress_pressure refuses packets on purpose and keeps neither.
    * - Stress runs outside the checks
      - The stress modules inject no line faults, truncated or aborted
        frames, malformed packets, session mismatches or host frames, give

@@ -300,8 +300,8 @@ on the gap timers.
        cycles at 40 to 80% of its traffic. The stream up to the reset must be a correct prefix,
        the packet the reset cuts counting as cancelled. A read of ``ID``,
        ``FEED_STATE`` or ``STORE_FREE`` starts in the first cycle after
-       the reset, and every feed reads its reset state. A second reset
-       comes during the store's initialization sweep, after a write of
+       the reset, and every feed reads its reset state. At 10G a second
+       reset comes during the store's initialization sweep, after a write of
        ``TICK_PERIOD``, which reads its reset value in the first cycle after
        it. ``STORE_FREE`` reads 0 until ``INIT_DONE`` and 512 after it, the
        counters read zero, and a second run with a session end follows,

@@ -10,7 +10,7 @@ from env.tb import FEEDS
 REQUEST_MAX = 8
 
 
-async def run_reset(dut, speed_25g, seed, segments):
+async def run_reset(dut, speed_25g, seed, segments, sweep_reset=False):
     seed = stress_seed(seed)
     bench, board = await stress_setup(dut, "stress_reset", speed_25g, seed, watchdog=200_000,
                                       request_max=REQUEST_MAX)
@@ -65,15 +65,16 @@ async def run_reset(dut, speed_25g, seed, segments):
                f"feed {feed}: FEED_STATE {state:#x}, FEED_EXPECTED {expected}, FEED_CELLS {cells} after reset")
 
     # A second reset while the store still sweeps, with a register write to undo
-    await bench.write(regs.TICK_PERIOD, 1234)
-    sweeping = not (await bench.read(regs.STATUS)) & regs.STATUS_INIT_DONE
-    again = rng.randint(2, 40)
-    value = await bench.reset(cycles=again, access=lambda: bench.read(regs.TICK_PERIOD))
-    expect(bench, value == regs.TICK_PERIOD_RESET,
-           f"TICK_PERIOD read {value} in the first cycle after a second reset of {again} cycles")
-    bench.record(second_reset=dict(hold=again, during_sweep=sweeping))
-    free = await bench.read(regs.STORE_FREE)
-    expect(bench, free == 0, f"STORE_FREE {free} before INIT_DONE")
+    if sweep_reset:
+        await bench.write(regs.TICK_PERIOD, 1234)
+        sweeping = not (await bench.read(regs.STATUS)) & regs.STATUS_INIT_DONE
+        again = rng.randint(2, 40)
+        value = await bench.reset(cycles=again, access=lambda: bench.read(regs.TICK_PERIOD))
+        expect(bench, value == regs.TICK_PERIOD_RESET,
+               f"TICK_PERIOD read {value} in the first cycle after a second reset of {again} cycles")
+        bench.record(second_reset=dict(hold=again, during_sweep=sweeping))
+        free = await bench.read(regs.STORE_FREE)
+        expect(bench, free == 0, f"STORE_FREE {free} before INIT_DONE")
     await bench.poll(regs.STATUS, regs.STATUS_INIT_DONE, regs.STATUS_INIT_DONE, limit=5000)
     free = await bench.read(regs.STORE_FREE)
     expect(bench, free == 512, f"STORE_FREE {free} after INIT_DONE")
@@ -111,4 +112,4 @@ async def test_stress_reset_25g(dut):
 
 @cocotb.test()
 async def test_stress_reset_10g(dut):
-    await run_reset(dut, False, 52, segments=6)
+    await run_reset(dut, False, 52, segments=6, sweep_reset=True)

@@ -26,7 +26,9 @@ COMMAND_WEIGHTS = (3, 2, 2, 3, 1)
 CLOSING_KINDS = ("forward", "back", "learn", "disable")
 LEARN_WINDOW = 40000
 LEARN_SLACK = 200
+ROUTE_LATENCY = 20
 ARRIVAL_SLACK = 2000
+REQUEST_LAG = 100
 READY_CHOICES = (1.0, 1.0, 0.9, 0.6, (1, 0, 0, 0), (1, 1, 0), "stall")
 
 # A feed that gets every shortest packet while its gap waits for a silent server stores about one cell
@@ -403,7 +405,8 @@ class StressCheck:
     def learn_candidates(self):
         """The packets a LEARN may land on: any copy whose header came in after the write of CMD, up to the
         first good one after the command was applied, which ends learning whether it is cut through or
-        stored. A packet is routed once its MoldUDP64 header is in, so the header's block counts."""
+        stored. A packet is routed once its MoldUDP64 header has passed the receive path and the parser,
+        so a header block up to that latency before the write still counts."""
         records = self.board.records()
         for command in self.stress.commands:
             if command.kind != "learn":
@@ -422,7 +425,7 @@ class StressCheck:
                           and not any(low <= header <= high for low, high in disabled)]
             last = min(first_good) + LEARN_SLACK if first_good else command.applied + LEARN_WINDOW
             for header, record in headers:
-                if command.issued <= header <= last:
+                if command.issued - ROUTE_LATENCY <= header <= last:
                     command.jump.candidates.add(record.packet.seq)
 
     def good_copies(self):
@@ -487,8 +490,10 @@ class StressCheck:
                 if request["seq"] + request["count"] > last:
                     wrong.append(f"reaches past {last - 1}, the last message sent")
                 previous = run[-1] if run else None
+                # A request is seen when its frame has left, up to two short frame times after the decision
+                # sent it, so a command just before that still splits the two
                 if (previous is not None and previous["seq"] == request["seq"]
-                        and not any(previous["cycle"] < issued <= request["cycle"]
+                        and not any(previous["cycle"] - REQUEST_LAG < issued <= request["cycle"]
                                     for issued in self.command_cycles(feed, closing=True))):
                     run.append(request)
                 else:
