@@ -223,6 +223,16 @@ Features not built and weaknesses
        same on the stream, told apart only by ``seq``. The stress checks
        accept a count between the two readings (test_stress_reset at 10G
        saw 595 where its stream held 596 such groups).
+   * - ``packet_start`` on the extra cancel transfer
+     - The Message stream section gives ``packet_start`` to the closing
+       transfer of a message cut short when nothing of its packet was
+       delivered, but does not say it for the extra transfer that ends a bad
+       packet with no message open. The design sets it there too (seed 2031
+       of test_stress_25g: a copy with a bad FCS whose count field was hit
+       looked like a longer packet, was cut through with all its messages
+       below ``expected`` and ended in one empty transfer with
+       ``packet_start``, ``packet_end`` and ``packet_bad``). The stress
+       checks accept both.
    * - A gap closed by a host command
      - The register map does not say whether a gap that ``DISABLE``,
        ``SET_EXPECTED`` or ``LEARN`` closes without a marker counts as
