@@ -26,19 +26,6 @@ Failing tests and surviving faults
    * - ``test_targets.test_latency_25g``
      - The same latency miss, measured over a mix of message sizes on all 8
        feeds.
-   * - ``test_end_behind_chains.test_end_heartbeats_25g``,
-       ``test_end_behind_chains.test_end_heartbeats_10g``,
-       ``test_end_behind_chains.test_end_packets_25g``
-     - The decision checker's ``a_record_free`` fires on both lines, about
-       once for each packet that follows a session end while front chains
-       of other feeds wait for an output read at one transfer in four (3 to
-       8 times a test). Without the session end it stays quiet. The stream,
-       counters and ``STORE_FREE`` come out right in these tests. The
-       random run test_stress_reset.test_stress_reset_25g met it first.
-   * - ``test_stress_reset.test_stress_reset_25g``
-     - The same ``a_record_free`` on line B at about cycle 82,630 of the
-       second run, when feed 6 ends its session while feed 3's long chain
-       is read at one transfer in four.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -247,14 +234,6 @@ Features not built and weaknesses
        retry came 475 cycles after the try before it with a
        ``REQUEST_WAIT`` of 12 ticks of 40 cycles (test_stress_reset at 10G).
        The stress checks allow one tick less.
-   * - ``LEARN`` across ``DISABLE`` and ``ENABLE``
-     - The Host commands table does not say whether ``DISABLE`` ends a
-       ``LEARN`` that waits. The design keeps ``LEARNING`` set through
-       ``DISABLE`` (``FEED_STATE`` 0x4) and after ``ENABLE`` (0x5), so the
-       first data packet after ``ENABLE`` sets ``expected``, and the
-       messages the lines brought while the feed was disabled are skipped
-       without a marker (test_stress_pressure at 25G with seed 4061: 69 to
-       81). The stress checks accept it.
    * - ``expected`` after a session end
      - The specification does not say what ``expected`` is after a session
        end, nor what ``ENABLE`` of an ended feed starts from, although a
