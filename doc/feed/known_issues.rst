@@ -1,6 +1,5 @@
 Feed handler known issues
-=========================
-
+==================
 This list holds every feed handler test that fails, every target that is
 missed, every feature that is not built and every weakness found by a probe or
 by reasoning, one row each with its reason. make test reads it the same way
@@ -8,8 +7,9 @@ as the engine's list: a failing test named here in double backquotes is
 reported as a known failure and does not fail the run, and a listed test that
 passes is reported so that its row can be removed. make mutants reads it
 for the feed handler's surviving faults, named by their id, and make coverage
-for the checkers' cover points that were not hit, named as ``label`` or
-``checker: label``. A missed point that is not named here fails the report.
+for the cover points that were not hit, a checker's named as ``label`` or
+``checker: label`` and a test plan's as ``point`` or ``module: point``. A
+missed point that is not named here fails the report.
 
 Failing tests and surviving faults
 ----------------------------------
@@ -26,6 +26,26 @@ Failing tests and surviving faults
    * - ``test_targets.test_latency_25g``
      - The same latency miss, measured over a mix of message sizes on all 8
        feeds.
+   * - ``test_decide_commands.test_second_command_taken_in_four_cycles``
+     - A command for a feed whose previous command still waits for the
+       output's flush answer is taken only after that answer, about 300
+       cycles in the test and without bound while the strategy holds
+       ``tready`` low. The command port holds one command, so the commands
+       of every other feed wait behind it. The interface specification
+       takes every command within four cycles (design review row HC-2).
+   * - ``test_decide_commands.test_command_clears_lost_mark``
+     - A store refusal's lost mark outlives the gap it was set for. After
+       ``SET_EXPECTED`` has closed that gap, the next gap is declared lost
+       at once with no wait and no request (design review row HC-3).
+   * - ``test_decide_commands.test_filled_gap_clears_lost_mark``
+     - The same mark, when the gap it was set for is filled and the
+       delivery of the held chain opens a gap up to a heartbeat in the same
+       decision. The new gap is declared lost at once (row HC-3).
+   * - ``test_decide_commands.test_learn_frees_packet_being_stored``
+     - A packet routed to the store before ``LEARN`` and stored after it is
+       judged against the learned ``expected`` when the learned packet was
+       itself stored, and reaches the strategy. The LEARN row frees it
+       (design review row HC-4).
 
 Targets and checks not met or not run
 -------------------------------------
@@ -55,14 +75,29 @@ Targets and checks not met or not run
    * - Random initial state at the feed top level
      - The feed top-level tests run from one random initial state (seed 1)
        in make coverage, not three.
+   * - ``store refusal with the store full``
+     - This test-plan cover point is missed. The full-store tests of
+       test_store (25G and 10G) still have 146 and 256 free cells when their
+       traffic is sent, because each of the four feeds reaches its quota of
+       128 cells first, so their refusals come from the quota. No other
+       top-level test refuses a packet for too few free cells.
    * - Store cell proof
      - The store's cell ownership is checked at 8 cells only to 15 or 16
-       cycles after reset (make formal, the feed_store tasks), which
-       reaches the first grants and a bad-packet free but not a LINK, a FREE
-       or a chain read (covers show those from cycle 16 to 19). Induction did
-       not decide its step within 10 minutes with either solver, and PDR did
-       not converge. The simulation assertions of the same properties run in
-       every store test.
+       cycles after reset, and the reader's two properties to 18 (make
+       formal, the feed_store tasks). That reaches the first grants, a
+       bad-packet free and, for the reader, a drop in the middle of a chain,
+       but not a LINK for the chain properties, a FREE or a chain read to
+       its end. Induction did not decide its step within 10 minutes with
+       either solver, and PDR did not converge. The simulation assertions of
+       the same properties run in every store test.
+   * - Protocol models and the later mends
+     - The route model leaves out session ends and host commands, ``LEARN``
+       among them (Feed handler models), and the decision-pipeline model
+       leaves out these and heartbeats (Feed handler design, Pipeline model).
+       The session-end drain of a held chain and an open gap, a ``LEARN``
+       whose packet is stored and the flush of a chain being read are
+       therefore checked only by the unit and top-level tests and the
+       mutant rows on their lines.
    * - Output unit figures after the flush was added
      - The output unit's Verilator runs, its line and branch coverage and
        its synthesis alone (design document, Results) were not run again
@@ -73,7 +108,10 @@ Targets and checks not met or not run
        states. With a load of about 25 on eight cores it took 727 s, past the
        limit of 600 s that make model gives each run, so make model failed
        there although the run, started again alone, ended with no error. The
-       other two pipeline runs took 283 s and 94 s on the same machine.
+       other two pipeline runs took 283 s and 94 s on the same machine. In
+       another run at a load of 25 to 30 the ``late`` run also stopped at
+       600 s, and at a load of about 16 ``late`` and ``shapes`` passed in
+       270 s and 446 s.
    * - Per-feed delivery proof
      - The proof that a feed's good delivered sequence numbers never go
        backwards or skip without a gap marker is not written. The top-level
@@ -158,6 +196,11 @@ Features not built and weaknesses
        is sent as it is. The feed ends at once, and its marker carries that
        sequence number although the strategy already has messages at and
        above it, so markers and messages of the feed are out of order.
+   * - Mutant row at a repeated line
+     - Row F38 of the feed mutant table sits on a line whose text also
+       stands further down in ``gft_feed_decide_pipe.sv``, so the mutation
+       run finds it by its line number alone. An edit above it makes the
+       run fail with line gone until the number is brought up to date.
    * - Heartbeats while learning
      - A heartbeat that arrives while a feed learns its ``expected`` is
        judged against the old value and can open a gap that the first good
@@ -240,6 +283,34 @@ Features not built and weaknesses
        new session of the exchange starts its own numbering. The feed
        reads the session end's sequence number (test_end_state), which the
        stress checks require.
+=======
+   * - Session end just after a loss on one line
+     - A session end declares the gap below it lost at once, without the
+       wait for the other line. When line A loses the last packets before
+       the end and line B carries them some cycles behind, their range gets
+       a gap marker and B's copies are freed as they arrive, although the
+       skew target asks for every packet lost on one line to be filled from
+       the other. The specification states both rules. Found by reasoning
+       and not run.
+   * - Checker coverage of the queues, bypass and flush
+     - ``gft_feed_decide_checker`` asserts the interlock, the record limits
+       and the queue room, but not that stage 1 took the entry that stage 3
+       wrote (only the decision-pipeline model checks that), and no bound
+       on ``COMMAND_PENDING``. The output checker leaves the flush count
+       and the resume point to the tests. The decision unit's tests of a
+       command in each phase of a delivery, of a command beside another
+       feed's chain read, of a reset during a flush and of a session end
+       during a flush run against the testbench's output model, which
+       delivers a chain whole. The output unit's own phases (the last
+       cell, a stale chain being dropped) are run only by the output unit's
+       test and the top-level command tests, and were checked here by
+       reading the RTL alone.
+   * - Store records with two feeds on separate lines
+     - The line-rate unit tests put one feed on both lines. Two feeds, one
+       a line, stored at the line rate while the output takes a command in
+       a cycle with a chance of 1, 0.5 and 0.2, passed without an
+       assertion, but the depth of four records a line still rests on the
+       wait budget and not on a proof.
    * - Session mismatch on a damaged packet
      - The session is compared at the header, before the packet's verdict.
        A copy whose session bytes were damaged on the line counts as a
