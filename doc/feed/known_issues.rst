@@ -1,5 +1,6 @@
 Feed handler known issues
-==================
+=========================
+
 This list holds every feed handler test that fails, every target that is
 missed, every feature that is not built and every weakness found by a probe or
 by reasoning, one row each with its reason. make test reads it the same way
@@ -283,7 +284,6 @@ Features not built and weaknesses
        new session of the exchange starts its own numbering. The feed
        reads the session end's sequence number (test_end_state), which the
        stress checks require.
-=======
    * - Session end just after a loss on one line
      - A session end declares the gap below it lost at once, without the
        wait for the other line. When line A loses the last packets before
