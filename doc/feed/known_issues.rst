@@ -290,8 +290,11 @@ Features not built and weaknesses
        the end and line B carries them some cycles behind, their range gets
        a gap marker and B's copies are freed as they arrive, although the
        skew target asks for every packet lost on one line to be filled from
-       the other. The specification states both rules. Found by reasoning
-       and not run.
+       the other. The specification states both rules. A directed run at
+       25G outside the test suite showed it: feed 0 with [5, +2) and
+       [7, +2) lost on A, B 60 cycles behind and the session end at 9 on
+       both lines gave one gap marker for 5 to 8, and B's two copies and
+       its copy of the end were dropped as ``DECIDE_DISABLED``.
    * - Checker coverage of the queues, bypass and flush
      - ``gft_feed_decide_checker`` asserts the interlock, the record limits
        and the queue room, but not that stage 1 took the entry that stage 3
