@@ -120,8 +120,25 @@ Targets and checks not met or not run
    * - Random run, quota pressure and lost answers
      - The 20,000-packet random run (test_random.test_random_25g) ended
        with no store refusal and no gap marker, so it did not exercise a
-       refusal or a declared gap. Those are covered by the test_store,
-       test_requests and test_heartbeat modules.
+       refusal or a declared gap. The stress modules do (test_stress and
+       test_stress_commands declare gaps lost, test_stress_pressure through
+       refusals too), with fewer packets.
+   * - Stress checks where the store drops good copies
+     - A gap marker over a message that a line brought good is accepted in
+       a whole stress run once the store has refused a packet or freed one
+       as not adjacent, and over a server's copy once it has refused one,
+       since which copy was dropped cannot be seen at the ports. The check
+       that no request asks for a message that came good is then off too.
+       Copies are freed as not adjacent in most runs (172 to 369 in the 25G
+       stress runs), so only the server's copies and the rule that every
+       declared gap was requested first still hold there.
+       test_stress_pressure refuses packets on purpose and keeps neither.
+   * - Stress runs outside the checks
+     - The stress modules inject no line faults, truncated or aborted
+       frames, malformed packets, session mismatches or host frames, give
+       no host command to a feed that is about to end its session, and
+       start no new session on an ended feed. Other modules cover those
+       alone.
 
 Features not built and weaknesses
 ---------------------------------
@@ -228,14 +245,56 @@ Features not built and weaknesses
        ``DISABLE``, ``SET_EXPECTED`` or ``LEARN`` is applied still reaches
        the strategy after the command. Only chains and gap markers are
        dropped.
+   * - ``OUT_MESSAGE`` over a message cut short
+     - The register map does not say whether ``OUT_MESSAGE`` counts a
+       message whose packet's data ends inside it, which the strategy sees
+       as its first transfers closed by an empty transfer with
+       ``packet_bad``. An empty last message of a bad packet and the extra
+       transfer that ends a bad packet with no message open also look the
+       same on the stream, told apart only by ``seq``. The stress checks
+       accept a count between the two readings (test_stress_reset at 10G
+       saw 595 where its stream held 596 such groups).
+   * - ``packet_start`` on the extra cancel transfer
+     - The Message stream section gives ``packet_start`` to the closing
+       transfer of a message cut short when nothing of its packet was
+       delivered, but does not say it for the extra transfer that ends a bad
+       packet with no message open. The design sets it there too (seed 2031
+       of test_stress_25g: a copy with a bad FCS whose count field was hit
+       looked like a longer packet, was cut through with all its messages
+       below ``expected`` and ended in one empty transfer with
+       ``packet_start``, ``packet_end`` and ``packet_bad``). The stress
+       checks accept both.
+   * - A gap closed by a host command
+     - The register map does not say whether a gap that ``DISABLE``,
+       ``SET_EXPECTED`` or ``LEARN`` closes without a marker counts as
+       ``DECIDE_GAP_FILLED`` ("a gap closed without loss"). The design counts
+       it in neither ``DECIDE_GAP_FILLED`` nor ``DECIDE_GAP_LOST``
+       (``DECIDE_GAP_OPEN`` 37 with 36 filled or lost, test_stress_pressure
+       at 10G with seed 1062), and the stress checks accept that.
+   * - Timer resolution
+     - ``GAP_WAIT`` and ``REQUEST_WAIT`` are given in µs, and the
+       specification does not say that a wait counts ticks of the free
+       running microsecond, so that it can end up to one tick early. A
+       retry came 475 cycles after the try before it with a
+       ``REQUEST_WAIT`` of 12 ticks of 40 cycles (test_stress_reset at 10G).
+       The stress checks allow one tick less.
+   * - ``expected`` after a session end
+     - The specification does not say what ``expected`` is after a session
+       end, nor what ``ENABLE`` of an ended feed starts from, although a
+       new session of the exchange starts its own numbering. The feed
+       reads the session end's sequence number (test_end_state), which the
+       stress checks require.
    * - Session end just after a loss on one line
      - A session end declares the gap below it lost at once, without the
        wait for the other line. When line A loses the last packets before
        the end and line B carries them some cycles behind, their range gets
        a gap marker and B's copies are freed as they arrive, although the
        skew target asks for every packet lost on one line to be filled from
-       the other. The specification states both rules. Found by reasoning
-       and not run.
+       the other. The specification states both rules. A directed run at
+       25G outside the test suite showed it: feed 0 with [5, +2) and
+       [7, +2) lost on A, B 60 cycles behind and the session end at 9 on
+       both lines gave one gap marker for 5 to 8, and B's two copies and
+       its copy of the end were dropped as ``DECIDE_DISABLED``.
    * - Checker coverage of the queues, bypass and flush
      - ``gft_feed_decide_checker`` asserts the interlock, the record limits
        and the queue room, but not that stage 1 took the entry that stage 3
