@@ -613,8 +613,14 @@ starting point for layout.
      - Worst setup slack
      - Failing endpoints
      - Cells
-   * - ``make synth``, this design with an abort's cells in the arm's pool
-       and quota checks from the cycle after the abort
+   * - ``make synth``, this design, with 50 ps of setup uncertainty in
+       ``syn/gft_toe.sdc`` and a yielded host frame keeping its wait age
+     - +401.5 ps
+     - 0
+     - 291,456
+   * - ``make synth``, the design with an abort's cells in the arm's pool
+       and quota checks from the cycle after the abort, before the clock
+       uncertainty
      - +407.2 ps
      - 0
      - 291,757
@@ -692,39 +698,45 @@ into each group of registers in the two speed builds.
 
 The window flags of the table have since given way to compares in the
 decision cycle. The next table gives the worst path into each register of
-the decision stage in the last two ``make synth`` runs of the first table.
+the decision stage in the first three ``make synth`` runs of the first table.
 The speed goal restructures the whole arm logic on every run, so a path
 moves by some tens of picoseconds either way with no change of its own.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 24 24
+   :widths: 40 20 20 20
 
    * - Path from the strategy port
      - Before the release change
+     - With the release change
      - This design
    * - Registered window room (``window_room_s0``)
      - +734.9 ps
      - +704.2 ps
+     - +724.5 ps
    * - Registered MSS (``mss_s0``)
      - +802.3 ps
      - +743.8 ps
+     - +722.7 ps
    * - Message length plus a committing order's (``length_after_s0``)
      - +545.3 ps
      - +523.1 ps
+     - +527.1 ps
    * - Quota flag (``quota_bad_s0``)
      - +629.6 ps
      - +573.7 ps
+     - +604.3 ps
    * - Pool flags (``pool_bad_s0``, ``pool_short_s0``)
      - +763.2 ps, +646.6 ps
      - +729.2 ps, +715.4 ps
+     - +655.4 ps, +617.9 ps
    * - Decision into the undecided order's valid bit
      - +934.4 ps
      - +1,010.5 ps
+     - +790.9 ps
 
 The worst paths of ``make synth`` run from the late word port into the
-compensation register (+407.2 ps in this design), which this work did
-not touch, and its log
+compensation register (+401.5 ps in this design), and its log
 gives the worst path into each of the groups above. The latest path by the
 layout estimate is the last transmit stage, from the frame builder's current
 frame through the merge, CRC and FCS, MAC and PCS into the output register.

@@ -171,14 +171,14 @@ tools behind each step and their versions are in
 | Random run of 1,000 arms, 30% aborts, 10G | as at 25G | 1,000 accepted, none refused, 717 committed, no aborted frame accepted, no gap or duplicate | `make test` (`test_random_10g`) |
 | Random runs with link faults, slips, high BER, drains, freezes and removes | as above, every outcome | 25G: 1,500 accepted, 1,052 committed, every outcome seen; 10G: 400 accepted, 274 committed; cut committed frames reach the peer once, pool back to 512 cells | `make test` (`test_random_faults`, `test_random_faults_10g`) |
 | Longest ACK wait while orders fill the line and the peer sends data on every session | `ACK_BOUND` plus one frame | 297 cycles at 25G and 338 at 10G with `ACK_BOUND` 256, none late | `make test` (`test_range_ack_bound`) |
-| Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns, 50 ps setup uncertainty | 0 ps | +353.3 ps, 0 failing endpoints, 296,862 cells (built for speed) | `make synth` |
+| Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns, 50 ps setup uncertainty | 0 ps | +401.5 ps, 0 failing endpoints, 291,456 cells (built for speed) | `make synth` |
 | Line and branch coverage, checkers and RAM models excluded | 90% each, and every cover point of the test plan | 98.6% of lines (4,824 of 4,891), 98.6% of branches (1,402 of 1,422), all 816 runs passed with assertions on, every unit folder also from one random initial state and the top level from three; 165 of 323 cover points hit, the other 158 not counted by their tests (missed, see known issues); run before the arbiter's host age change and the newest top-level tests (see the test plan) | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 44 rows (30 drawn, 14 at the mended transmit lines), every row applied: 43 killed, 1 proved equivalent (M20), none waived; the three arbiter rows run again after its last change | `make mutants` |
 | Formal proofs | pass | 7 engine tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells; 6 passed in one run at a load of 25 to 30, where the bounded pool task hit its 30-minute limit, and it passed in 403 s run again alone | `make formal` |
 | Elaboration of the whole engine | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
 | Units laid out with every net routed, no DRC, no negative slack at either corner, routed netlist equal | every unit | 20 of 22 units meet every check and all 22 are equal to their RTL; the pool misses setup by 55.7 ps and has 45,651 cells, past 40,000, and the header unit misses setup by 53.2 ps and hold by 2.3 ps, see Layout | `make pnr` |
-| Synthesized netlist from unknown state, one top-level test | pass | passed in 923 cycles on the 296,862-cell netlist of `make synth`, control outputs known from reset | `make gate` |
+| Synthesized netlist from unknown state, one top-level test | pass | passed in 923 cycles on the 291,456-cell netlist of `make synth`, control outputs known from reset | `make gate` |
 
 `make test` runs 288 engine tests, 185 in the 14 unit folders and 103 in the
 58 top-level modules, and all 288 passed in the last run. `make coverage` runs
@@ -327,7 +327,10 @@ The last run of the layout script of `make pnr` over all 22 units, on this
 design and these constraints, ran three units at a time with `NUM_CORES=2` on
 a shared machine. Twenty units met every check, and every routed netlist was
 proved equal to its RTL. Two units were laid out a second time after a miss,
-with changed layout settings, and their rows are from that second layout. The register unit missed hold at the fast corner by 4.8 ps and then
+with changed layout settings, and their rows are from that second layout.
+The arbiter (`tx_arb`) was laid out once more, alone, after a later change of
+its RTL (a yielded host frame keeps its wait age), and its row is from that
+layout. The register unit missed hold at the fast corner by 4.8 ps and then
 met it with hold repaired 25 ps past the uncertainty (`HOLD_SLACK_MARGIN`).
 The header unit missed setup at the slow corner by 141.3 ps and, with its tree
 held to 15 ps of skew and a placement density of 0.70, still misses. Cells
@@ -351,7 +354,7 @@ equivalence check.
 | tcp_tx_status | 8,632 | 19,074 | 0 | 0 | +16.8 | +40.7 | +73.0 | +14.0 | equal | 8 min |
 | tcp_tx_timer | 29,032 | 51,135 | 0 | 0 | +66.1 | +54.4 | +129.9 | +10.8 | equal | 5 min |
 | tx_pool | 45,651 | 85,451 | 24 | 0 | -55.7 | +39.7 | +135.3 | +13.7 | equal | 47 min |
-| tx_arb | 9,690 | 13,109 | 0 | 0 | +42.9 | +47.9 | +129.3 | +12.0 | equal | 9 min |
+| tx_arb | 9,704 | 13,188 | 0 | 0 | +53.1 | +47.0 | +130.4 | +12.3 | equal | 2 min |
 | pcs_rx | 1,857 | 2,391 | 0 | 0 | +244.7 | +27.5 | +338.9 | +10.3 | equal | 1 min |
 | mac_rx | 1,676 | 2,209 | 0 | 0 | +616.1 | +43.8 | +684.4 | +10.6 | equal | 1 min |
 | tcp_rx | 30,549 | 71,781 | 0 | 0 | +119.2 | +43.8 | +204.8 | +9.4 | equal | 20 min |
@@ -378,6 +381,6 @@ its pins, and the path crosses it in a chain of buffers.
 unknown register values: an order through the strategy port, the PCS, MAC and
 peer model, with its acknowledgment. The control outputs are checked as
 known while reset is held and in the four cycles after it ends. The last
-run, on the 296,862-cell netlist of `make synth` of this design, passed in
-923 cycles with no error and took 9 minutes.
+run, on the 291,456-cell netlist of `make synth` of this design, passed in
+923 cycles with no error and took 5 minutes.
 [tools/README.rst](tools/README.rst) names the tools of these steps.
