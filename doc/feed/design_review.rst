@@ -211,8 +211,11 @@ tests are in ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
        heartbeat: [12, 30) is declared lost at once. Messages that either
        line or the server could still deliver get a gap marker.
      - medium
-     - Open. The mark must end with the gap it was set for, at a host
-       command and at the decision that closes that gap.
+     - The mark ends with the gap it was set for. Every decision that ends
+       that gap drops it: a fill that closes it, its declaration as lost,
+       the session-end marker and ``DISABLE``, ``SET_EXPECTED`` or
+       ``LEARN``. A refusal answered in the cycle of that decision was
+       routed before it and marks nothing.
      - Unit tests ``test_decide_commands.test_command_clears_lost_mark`` and
        ``test_filled_gap_clears_lost_mark``
    * - HC-4

@@ -34,14 +34,6 @@ Failing tests and surviving faults
        ``tready`` low. The command port holds one command, so the commands
        of every other feed wait behind it. The interface specification
        takes every command within four cycles (design review row HC-2).
-   * - ``test_decide_commands.test_command_clears_lost_mark``
-     - A store refusal's lost mark outlives the gap it was set for. After
-       ``SET_EXPECTED`` has closed that gap, the next gap is declared lost
-       at once with no wait and no request (design review row HC-3).
-   * - ``test_decide_commands.test_filled_gap_clears_lost_mark``
-     - The same mark, when the gap it was set for is filled and the
-       delivery of the held chain opens a gap up to a heartbeat in the same
-       decision. The new gap is declared lost at once (row HC-3).
    * - ``test_decide_commands.test_learn_frees_packet_being_stored``
      - A packet routed to the store before ``LEARN`` and stored after it is
        judged against the learned ``expected`` when the learned packet was

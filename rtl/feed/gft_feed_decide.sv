@@ -98,6 +98,7 @@ module gft_feed_decide
   logic                                                                     timer_load;
   logic                [    GFT_FEED_TIMER_W-1:0]                           timer_load_value;
   logic                                                                     mismatch;
+  logic                                                                     gap_ended;
   gft_feed_events_t                                                         pipe_events;
   logic                                                                     host_flush;
 
@@ -314,6 +315,7 @@ module gft_feed_decide
       .timer_load            (timer_load),
       .timer_load_value      (timer_load_value),
       .mismatch              (mismatch),
+      .gap_ended             (gap_ended),
       .events                (pipe_events)
   );
 
@@ -574,16 +576,19 @@ module gft_feed_decide
     end
 
     // A refusal that only keeps the reserve declares nothing, because the
-    // reserve is there for the packet that fills the gap
+    // reserve is there for the packet that fills the gap. The mark ends with
+    // its gap. A refusal answered in the cycle that gap ends was routed before
+    // that decision, so the end wins.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        lost_pending_q[feed] <= 1'b0;
+      end else if (done_here && !done_retry
+                   && (gap_ended || done_event.kind == DECIDE_EV_LOST)) begin
         lost_pending_q[feed] <= 1'b0;
       end else if (reply_context_q.valid && !reply_grant && reply_context_q.lose
                    && (store_decide_alloc.refuse_quota || store_decide_alloc.refuse_full)
                    && reply_context_q.feed == GFT_FEED_W'(feed)) begin
         lost_pending_q[feed] <= 1'b1;
-      end else if (done_here && done_event.kind == DECIDE_EV_LOST && !done_retry) begin
-        lost_pending_q[feed] <= 1'b0;
       end
     end
 

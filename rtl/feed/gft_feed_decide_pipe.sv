@@ -57,6 +57,7 @@ module gft_feed_decide_pipe
     output logic                                                  timer_load,
     output logic                [           GFT_FEED_TIMER_W-1:0] timer_load_value,
     output logic                                                  mismatch,
+    output logic                                                  gap_ended,
     output gft_feed_events_t                                      events
 );
 
@@ -285,6 +286,7 @@ module gft_feed_decide_pipe
     timer_load = 1'b0;
     timer_load_value = regs_decide_cfg.gap_wait;
     mismatch = 1'b0;
+    gap_ended = 1'b0;
     events = '0;
 
     learn = 1'b0;
@@ -587,6 +589,7 @@ module gft_feed_decide_pipe
                 next_state.tries         = '0;
                 next_state.heartbeat_end = '0;
                 heartbeat_above          = 1'b0;
+                gap_ended                = 1'b1;
                 if (event_in.cmd == GFT_FEED_CMD_DISABLE) begin
                   next_state.enabled = 1'b0;
                 end else if (event_in.cmd == GFT_FEED_CMD_SET_EXPECTED) begin
@@ -630,6 +633,7 @@ module gft_feed_decide_pipe
         next_state.heartbeat_end = '0;
         heartbeat_above          = 1'b0;
         timer_load               = 1'b0;
+        gap_ended                = 1'b1;
       end
 
       // Front chain reaches the held chain
@@ -655,6 +659,7 @@ module gft_feed_decide_pipe
         next_state.tries       = '0;
         next_state.learning    = 1'b0;
         heartbeat_above        = compare.gap_end_lt_heartbeat;
+        gap_ended              = 1'b1;
         events.decide_gap_lost = 1'b1;
         if (state.held.valid) begin
           next_state.front      = state.held;
@@ -670,6 +675,7 @@ module gft_feed_decide_pipe
           next_state.tries = '0;
           if (progress_closes) begin
             next_state.gap           = GFT_FEED_GAP_NONE;
+            gap_ended                = 1'b1;
             events.decide_gap_filled = 1'b1;
           end else begin
             next_state.gap = GFT_FEED_GAP_WAIT;

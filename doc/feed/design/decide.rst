@@ -291,7 +291,15 @@ routes" and "Gaps and recovery", made exact as follows.
   marks nothing. Once nothing of the feed is in flight and it has no front
   chain, a marked feed with an open gap has the gap declared lost. Without an
   open gap there is no known gap end, so the mark is dropped and the range is
-  found later like any other loss.
+  found later like any other loss. The mark belongs to the gap it was set
+  for, so every decision that ends that gap drops it: a fill that closes it,
+  its declaration as lost, the session-end marker and a DISABLE,
+  SET_EXPECTED or LEARN. A gap that opens later waits and is requested like
+  any other. For example, with the gap ``[5, 10)`` marked and then filled by a
+  cut-through copy, the delivery of the held chain behind it opens ``[12,
+  30)`` up to a heartbeat, and that gap waits ``GAP_WAIT``. The refusal's
+  answer comes two cycles after its route decision, while a decision that
+  ends the gap can already be in stage 3, so in that cycle the end wins.
 * Before the store's initialization ends, a packet that would be stored is
   dropped without asking and counts ``decide_no_cells``.
 * Stored pulse, in this order: a disabled feed, an ended one with no marker
