@@ -226,7 +226,9 @@ tests are in ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
        packets still being stored when the command is applied. Every
        message delivered is still the exchange's own, in order.
      - low
-     - Open. Packets routed before a command need a mark that the command
-       sets, instead of the learning bit that a stored learned packet
-       clears.
+     - An applied ``LEARN`` marks the route and store records of every
+       packet of its feed still on its way to the store, and a marked
+       packet is freed at its stored pulse. The learning bit no longer
+       decides it, so a learned packet that is cut through or stored makes
+       no difference.
      - Unit test ``test_decide_commands.test_learn_frees_packet_being_stored``

@@ -34,11 +34,6 @@ Failing tests and surviving faults
        ``tready`` low. The command port holds one command, so the commands
        of every other feed wait behind it. The interface specification
        takes every command within four cycles (design review row HC-2).
-   * - ``test_decide_commands.test_learn_frees_packet_being_stored``
-     - A packet routed to the store before ``LEARN`` and stored after it is
-       judged against the learned ``expected`` when the learned packet was
-       itself stored, and reaches the strategy. The LEARN row frees it
-       (design review row HC-4).
 
 Targets and checks not met or not run
 -------------------------------------
@@ -162,11 +157,8 @@ Features not built and weaknesses
        and ends after it is not freed with the feed's stored packets. It is
        judged at its end against the new ``expected`` like any stored packet,
        so it can start the front or held chain, and one above the new value
-       opens a gap that is requested. The same happens after ``LEARN`` when
-       the learned packet is cut through and its good verdict is taken
-       before the stored packet's end, which the interface specification's
-       LEARN row does not allow. Every message then delivered is still the
-       exchange's message at its sequence number, in order.
+       opens a gap that is requested. Every message then delivered is still
+       the exchange's message at its sequence number, in order.
    * - Session end below what was delivered
      - A good session-end packet whose sequence number is below ``expected``
        is sent as it is. The feed ends at once, and its marker carries that

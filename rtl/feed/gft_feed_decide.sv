@@ -99,6 +99,8 @@ module gft_feed_decide
   logic                [    GFT_FEED_TIMER_W-1:0]                           timer_load_value;
   logic                                                                     mismatch;
   logic                                                                     gap_ended;
+  logic                                                                     learn_applied;
+  logic                                                                     stored_before_learn;
   gft_feed_events_t                                                         pipe_events;
   logic                                                                     host_flush;
 
@@ -316,6 +318,7 @@ module gft_feed_decide
       .timer_load_value      (timer_load_value),
       .mismatch              (mismatch),
       .gap_ended             (gap_ended),
+      .stored_before_learn   (stored_before_learn),
       .events                (pipe_events)
   );
 
@@ -332,6 +335,13 @@ module gft_feed_decide
 
   // Line events
   assign reply_grant = store_decide_alloc.valid && store_decide_alloc.grant;
+
+  // A LEARN marks every packet of its feed that was routed to the store before
+  // it, so that its stored pulse frees it whatever the feed has learned since.
+  // The stored pulse in stage 3 is always the head of its line's store records.
+  assign learn_applied = done_event.valid && done_event.kind == DECIDE_EV_HOST && !done_retry
+      && done_event.cmd == GFT_FEED_CMD_LEARN;
+  assign stored_before_learn = store_rec_q[done_event.line][0].before_learn;
 
   for (genvar line = 0; line < GFT_FEED_LINES; line++) begin : g_line
     logic picked;
@@ -383,6 +393,8 @@ module gft_feed_decide
       record_judged.feed = judged_first ? route_rec_q[line].feed : route_next_q[line].feed;
       record_judged.seq = judged_first ? route_rec_q[line].seq : route_next_q[line].seq;
       record_judged.seq_end = judged_first ? route_rec_q[line].seq_end : route_next_q[line].seq_end;
+      record_judged.before_learn = judged_first ? route_rec_q[line].before_learn
+                                                : route_next_q[line].before_learn;
     end
 
     always_comb begin
@@ -417,6 +429,9 @@ module gft_feed_decide
           record_first = record;
         end
       end
+
+      if (learn_applied && record_first.feed == done_event.feed) record_first.before_learn = 1'b1;
+      if (learn_applied && record_second.feed == done_event.feed) record_second.before_learn = 1'b1;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -486,6 +501,12 @@ module gft_feed_decide
             store_next[slot].cells  = store_decide_stored[line].cells;
           end
           placed = 1'b1;
+        end
+      end
+
+      for (int unsigned slot = 0; slot < DECIDE_STORE_RECORDS; slot++) begin
+        if (learn_applied && store_next[slot].feed == done_event.feed) begin
+          store_next[slot].before_learn = 1'b1;
         end
       end
     end

@@ -58,6 +58,7 @@ module gft_feed_decide_pipe
     output logic                [           GFT_FEED_TIMER_W-1:0] timer_load_value,
     output logic                                                  mismatch,
     output logic                                                  gap_ended,
+    input  logic                                                  stored_before_learn,
     output gft_feed_events_t                                      events
 );
 
@@ -449,10 +450,8 @@ module gft_feed_decide_pipe
 
         // A stored packet that ended good
         DECIDE_EV_STORED: begin
-          // A learning feed has offered nothing to the store since its LEARN,
-          // so this packet was routed before the command and is freed with
-          // the chains it freed
-          if (!state.enabled || (state.ended && !state.end_due) || state.learning) begin
+          // A packet routed before a LEARN is freed with the chains it freed
+          if (!state.enabled || (state.ended && !state.end_due) || stored_before_learn) begin
             chain_standby = chain_free(event_in.feed, packet);
           end else if (compare.end_le_expected
                        || (state.front.valid && compare.end_le_front_end)

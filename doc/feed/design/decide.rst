@@ -131,8 +131,8 @@ Line queues and answer time
 
 Each line keeps the record of its packet from the route decision to the
 verdict: feed, ``seq``, end, kind, route, whether it was ignored (wrong
-session, disabled or ended feed), and the verdict with its good bit once it
-has come. Verdicts of STORE and DROP packets, and stored pulses of bad
+session, disabled or ended feed), whether a LEARN of its feed was applied
+after its route, and the verdict with its good bit once it has come. Verdicts of STORE and DROP packets, and stored pulses of bad
 packets, are taken outside the pipeline.
 
 A line holds two route records, oldest first. The parser holds a packet's
@@ -303,11 +303,14 @@ routes" and "Gaps and recovery", made exact as follows.
 * Before the store's initialization ends, a packet that would be stored is
   dropped without asking and counts ``decide_no_cells``.
 * Stored pulse, in this order: a disabled feed, an ended one with no marker
-  due, or a learning one frees the packet. A learning feed has asked the
-  store for nothing since its LEARN, so the packet was routed before the
-  command, and judged against the old ``expected`` it could form a held
-  chain that the next learned header leaves below ``expected``. A
-  duplicate is freed. A packet that covers ``expected`` and ends inside the
+  due, or a packet routed to the store before a LEARN frees the packet. An
+  applied LEARN marks every route record and store record of its feed, and
+  the stored pulse in stage 3 reads the mark of its line's head store
+  record. We cannot use the learning bit here, because a learned packet that
+  is stored ends learning at its route. For example, with [12, +2) routed
+  to the store before LEARN and the learned [10, +2) stored after it, the
+  later stored pulse of [12, +2) would otherwise be judged against the
+  learned ``expected`` of 10 and delivered. A duplicate is freed. A packet that covers ``expected`` and ends inside the
   range in flight becomes the standby (freed if one exists). A packet inside
   the range in flight that does not cover ``expected`` is freed and counted
   as not adjacent. Then append to the front chain, start of the front chain,
