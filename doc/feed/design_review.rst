@@ -13,8 +13,8 @@ the store and parser were designed, and row HC-1 is a fault of the host
 commands that a top-level test found once the units were built. The fixes of
 DP-3 and HC-1 change the architecture. Decisions on one feed are two cycles
 apart, and a host command flushes the output unit. These two changes then got
-the same review, and rows HC-2 to HC-4 are its findings. Their unit tests
-fail until the faults are fixed and are listed in the known issues. Top-level
+the same review, and rows HC-2 to HC-4 are its findings, each with a unit
+test that failed before its fix. Top-level
 tests are in ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
 
 .. list-table::
@@ -194,11 +194,15 @@ tests are in ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
        commands were taken 308 and 309 cycles after the first write. The
        interface specification takes every command within four cycles.
      - medium
-     - Open. A pending command needs a place of its own per feed, so that
-       the command register is free within four cycles, or the
-       specification must bound the wait and say that other feeds' commands
-       wait too.
-     - Unit test ``test_decide_commands.test_second_command_taken_in_four_cycles``
+     - The decision unit takes every command in the cycle it comes. Each
+       feed has a waiting record behind its current one, and every command
+       is merged into it as if applied right after the commands before it,
+       so the commands of a feed are applied in order once the current one
+       is done. A record that starts with ``DISABLE`` takes two passes, the
+       second with the resume point, so a merged ``ENABLE`` enables the
+       feed only after that.
+     - Unit tests ``test_decide_commands.test_second_command_taken_in_four_cycles``
+       and ``test_commands_merged_behind_flush``
    * - HC-3
      - Feed 0's front chain waits behind a full output queue and a packet
        above ``expected`` is refused at the quota, which marks the feed's

@@ -27,13 +27,6 @@ Failing tests and surviving faults
    * - ``test_targets.test_latency_25g``
      - The same latency miss, measured over a mix of message sizes on all 8
        feeds.
-   * - ``test_decide_commands.test_second_command_taken_in_four_cycles``
-     - A command for a feed whose previous command still waits for the
-       output's flush answer is taken only after that answer, about 300
-       cycles in the test and without bound while the strategy holds
-       ``tready`` low. The command port holds one command, so the commands
-       of every other feed wait behind it. The interface specification
-       takes every command within four cycles (design review row HC-2).
 
 Targets and checks not met or not run
 -------------------------------------

@@ -64,8 +64,11 @@ module gft_feed_decide
   // Pending feed events
   logic                [      GFT_FEED_FEEDS-1:0]                           command_pending_q;
   logic                [      GFT_FEED_FEEDS-1:0]                           command_flush_q;
-  gft_feed_cmd_e       [      GFT_FEED_FEEDS-1:0]                           command_q;
+  decide_command_t     [      GFT_FEED_FEEDS-1:0]                           command_q;
   logic                [      GFT_FEED_FEEDS-1:0][      GFT_FEED_SEQ_W-1:0] command_value_q;
+  logic                [      GFT_FEED_FEEDS-1:0]                           waiting_valid_q;
+  decide_command_t     [      GFT_FEED_FEEDS-1:0]                           waiting_q;
+  logic                [      GFT_FEED_FEEDS-1:0][      GFT_FEED_SEQ_W-1:0] waiting_value_q;
   logic                [      GFT_FEED_FEEDS-1:0]                           lost_pending_q;
   logic                [      GFT_FEED_FEEDS-1:0]                           mismatch_q;
 
@@ -159,6 +162,52 @@ module gft_feed_decide
   logic                          room_host;
   logic                          room_one_out;
   logic                          request_free;
+
+  // A record that starts with a DISABLE goes through the pipeline twice: the
+  // DISABLE with its flush, then the rest once the output has answered
+  function automatic decide_command_t command_step(decide_command_t entry);
+    decide_command_t step;
+    step = entry;
+    if (entry.resume) begin
+      step            = '0;
+      step.flush      = 1'b1;
+      step.enable_off = 1'b1;
+    end
+    return step;
+  endfunction
+
+  // A command merged behind the commands before it, as if applied right after them
+  function automatic decide_command_t command_merge(decide_command_t entry, gft_feed_cmd_e code);
+    decide_command_t merged;
+    merged = entry;
+    case (code)
+      GFT_FEED_CMD_ENABLE: begin
+        merged.enable_on  = 1'b1;
+        merged.enable_off = 1'b0;
+        merged.end_clear  = 1'b1;
+      end
+      GFT_FEED_CMD_DISABLE: begin
+        merged.enable_on = 1'b0;
+        merged.enable_off = 1'b1;
+        merged.resume = entry.resume || !entry.flush;
+        merged.flush = 1'b1;
+      end
+      GFT_FEED_CMD_SET_EXPECTED: begin
+        merged.set_expected = 1'b1;
+        merged.learn_on     = 1'b0;
+        merged.learn_off    = 1'b1;
+        merged.flush        = 1'b1;
+      end
+      GFT_FEED_CMD_LEARN: begin
+        merged.learn_on     = 1'b1;
+        merged.learn_off    = 1'b0;
+        merged.flush        = 1'b1;
+        merged.free_storing = 1'b1;
+      end
+      default: ;
+    endcase
+    return merged;
+  endfunction
 
   assign out_used_wide   = (DECIDE_OUT_LEVEL_W + 1)'(out_level) + (DECIDE_OUT_LEVEL_W + 1)'(out_reserved);
   assign chain_used_wide = (DECIDE_CHAIN_LEVEL_W + 1)'(chain_level)
@@ -258,7 +307,7 @@ module gft_feed_decide
       select_event.feed  = pick_feed_index;
       if (host_ready[pick_feed_index]) begin
         select_event.kind = DECIDE_EV_HOST;
-        select_event.cmd  = command_q[pick_feed_index];
+        select_event.cmd  = command_step(command_q[pick_feed_index]);
         select_event.seq  = command_value_q[pick_feed_index];
       end else if (lost_ready[pick_feed_index]) begin
         select_event.kind = DECIDE_EV_LOST;
@@ -340,7 +389,7 @@ module gft_feed_decide
   // it, so that its stored pulse frees it whatever the feed has learned since.
   // The stored pulse in stage 3 is always the head of its line's store records.
   assign learn_applied = done_event.valid && done_event.kind == DECIDE_EV_HOST && !done_retry
-      && done_event.cmd == GFT_FEED_CMD_LEARN;
+      && done_event.cmd.free_storing;
   assign stored_before_learn = store_rec_q[done_event.line][0].before_learn;
 
   for (genvar line = 0; line < GFT_FEED_LINES; line++) begin : g_line
@@ -562,36 +611,68 @@ module gft_feed_decide
     assign command_take = regs_decide_cmd.valid && decide_regs_cmd_ready
         && regs_decide_cmd.feed == GFT_FEED_W'(feed) && regs_decide_cmd.cmd != GFT_FEED_CMD_NONE;
 
+    // Every command is taken at once and merged into the feed's waiting
+    // record. That record becomes the current one once the command before it
+    // is done, so commands of one feed are applied in order and never wait
+    // for the output unit at the port.
+    logic            promote;
+    decide_command_t waiting_base;
+
+    assign promote = !command_pending_q[feed] && waiting_valid_q[feed];
+    assign waiting_base = (waiting_valid_q[feed] && !promote) ? waiting_q[feed] : '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waiting_valid_q[feed] <= 1'b0;
+        waiting_q[feed]       <= '0;
+      end else if (promote || command_take) begin
+        waiting_valid_q[feed] <= command_take;
+        waiting_q[feed] <= command_take ? command_merge(waiting_base, regs_decide_cmd.cmd) : '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (command_take && (regs_decide_cmd.cmd == GFT_FEED_CMD_SET_EXPECTED
+                           || !waiting_base.set_expected)) begin
+        waiting_value_q[feed] <= regs_decide_cmd.value;
+      end
+    end
+
     // A command that flushes the output stays pending until the output unit
-    // has stopped the feed's chain. A DISABLE then moves expected back to where
-    // the feed's stream stopped, through the pipeline as a command with no code.
+    // has stopped the feed's chain. After a DISABLE the rest of the record
+    // then goes through the pipeline, with expected moved back to where the
+    // feed's stream stopped unless a later SET_EXPECTED gives it.
     logic resume_here;
+    logic flush_over;
 
     assign resume_here = out_decide_resume.valid && out_decide_resume.feed == GFT_FEED_W'(feed)
-        && command_q[feed] == GFT_FEED_CMD_DISABLE;
+        && command_q[feed].resume;
+    assign flush_over = command_flush_q[feed] && out_decide_flush_done[feed];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         command_pending_q[feed] <= 1'b0;
         command_flush_q[feed]   <= 1'b0;
-        command_q[feed]         <= GFT_FEED_CMD_NONE;
-      end else if (command_take) begin
+        command_q[feed]         <= '0;
+      end else if (promote) begin
         command_pending_q[feed] <= 1'b1;
-        command_q[feed]         <= regs_decide_cmd.cmd;
+        command_q[feed]         <= waiting_q[feed];
       end else if (done_here && done_event.kind == DECIDE_EV_HOST && !done_retry) begin
         command_pending_q[feed] <= host_flush;
         command_flush_q[feed]   <= host_flush;
-      end else if (command_flush_q[feed] && out_decide_flush_done[feed]) begin
-        command_pending_q[feed] <= resume_here;
-        command_flush_q[feed]   <= 1'b0;
-        if (resume_here) command_q[feed] <= GFT_FEED_CMD_NONE;
+      end else if (flush_over) begin
+        command_pending_q[feed]      <= command_q[feed].resume;
+        command_flush_q[feed]        <= 1'b0;
+        command_q[feed].flush        <= 1'b0;
+        command_q[feed].resume       <= 1'b0;
+        command_q[feed].set_expected <= command_q[feed].set_expected || resume_here;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (command_take) begin
-        command_value_q[feed] <= regs_decide_cmd.value;
-      end else if (command_flush_q[feed] && out_decide_flush_done[feed] && resume_here) begin
+      if (promote) begin
+        command_value_q[feed] <= waiting_value_q[feed];
+      end else if (flush_over && resume_here && !command_q[feed].set_expected) begin
         command_value_q[feed] <= out_decide_resume.seq;
       end
     end
@@ -628,7 +709,7 @@ module gft_feed_decide
       decide_regs_state[feed].enabled         = feed_table[feed].enabled && !feed_table[feed].ended;
       decide_regs_state[feed].ended           = feed_table[feed].ended;
       decide_regs_state[feed].learning        = feed_table[feed].learning;
-      decide_regs_state[feed].command_pending = command_pending_q[feed];
+      decide_regs_state[feed].command_pending = command_pending_q[feed] || waiting_valid_q[feed];
       decide_regs_state[feed].in_flight       = feed_table[feed].in_flight;
       decide_regs_state[feed].front           = feed_table[feed].front.valid;
       decide_regs_state[feed].held            = feed_table[feed].held.valid;
@@ -640,7 +721,7 @@ module gft_feed_decide
     end
   end
 
-  assign decide_regs_cmd_ready = !command_pending_q[regs_decide_cmd.feed];
+  assign decide_regs_cmd_ready = 1'b1;
 
   // Output commands
   gft_feed_decide_queue #(

@@ -565,47 +565,37 @@ module gft_feed_decide_pipe
           done_retry = state.gap != GFT_FEED_GAP_NONE && !declare_lost && !drain;
         end
 
-        // Host command, once nothing of the feed is in flight and no end marker is due
+        // Host commands, once nothing of the feed is in flight and no end
+        // marker is due. A disabled feed resumes where its stream stopped
+        // through set_expected.
         DECIDE_EV_HOST: begin
           if (state.in_flight || state.end_due) begin
             done_retry = 1'b1;
           end else begin
-            case (event_in.cmd)
-              GFT_FEED_CMD_ENABLE: begin
-                next_state.enabled = 1'b1;
-                next_state.ended   = 1'b0;
-              end
-              GFT_FEED_CMD_DISABLE, GFT_FEED_CMD_SET_EXPECTED, GFT_FEED_CMD_LEARN: begin
-                flush.valid = 1'b1;
-                flush.feed  = event_in.feed;
-                if (state.front.valid) chain_front = chain_free(event_in.feed, state.front);
-                if (state.held.valid) chain_held = chain_free(event_in.feed, state.held);
-                if (state.standby.valid) chain_standby = chain_free(event_in.feed, state.standby);
-                next_state.front.valid   = 1'b0;
-                next_state.held.valid    = 1'b0;
-                next_state.standby.valid = 1'b0;
-                next_state.gap           = GFT_FEED_GAP_NONE;
-                next_state.tries         = '0;
-                next_state.heartbeat_end = '0;
-                heartbeat_above          = 1'b0;
-                gap_ended                = 1'b1;
-                if (event_in.cmd == GFT_FEED_CMD_DISABLE) begin
-                  next_state.enabled = 1'b0;
-                end else if (event_in.cmd == GFT_FEED_CMD_SET_EXPECTED) begin
-                  next_state.expected  = event_in.seq;
-                  next_state.claim_end = event_in.seq;
-                  next_state.learning  = 1'b0;
-                end else begin
-                  next_state.learning = 1'b1;
-                end
-              end
-              // A disabled feed resumes where its stream stopped
-              GFT_FEED_CMD_NONE: begin
-                next_state.expected  = event_in.seq;
-                next_state.claim_end = event_in.seq;
-              end
-              default: ;
-            endcase
+            if (event_in.cmd.flush) begin
+              flush.valid = 1'b1;
+              flush.feed  = event_in.feed;
+              if (state.front.valid) chain_front = chain_free(event_in.feed, state.front);
+              if (state.held.valid) chain_held = chain_free(event_in.feed, state.held);
+              if (state.standby.valid) chain_standby = chain_free(event_in.feed, state.standby);
+              next_state.front.valid   = 1'b0;
+              next_state.held.valid    = 1'b0;
+              next_state.standby.valid = 1'b0;
+              next_state.gap           = GFT_FEED_GAP_NONE;
+              next_state.tries         = '0;
+              next_state.heartbeat_end = '0;
+              heartbeat_above          = 1'b0;
+              gap_ended                = 1'b1;
+            end
+            if (event_in.cmd.enable_on) next_state.enabled = 1'b1;
+            if (event_in.cmd.enable_off) next_state.enabled = 1'b0;
+            if (event_in.cmd.end_clear) next_state.ended = 1'b0;
+            if (event_in.cmd.set_expected) begin
+              next_state.expected  = event_in.seq;
+              next_state.claim_end = event_in.seq;
+            end
+            if (event_in.cmd.learn_on) next_state.learning = 1'b1;
+            if (event_in.cmd.learn_off) next_state.learning = 1'b0;
           end
         end
 

@@ -20,6 +20,21 @@ package gft_feed_decide_pkg;
     DECIDE_EV_HOST = 3'd6
   } decide_kind_e;
 
+  // Host commands of one feed, merged in the order they came. resume marks a
+  // record whose first flushing command was a DISABLE, and free_storing one
+  // that holds a LEARN, even if a later SET_EXPECTED ended its learning.
+  typedef struct packed {
+    logic flush;
+    logic resume;
+    logic enable_on;
+    logic enable_off;
+    logic end_clear;
+    logic set_expected;
+    logic learn_on;
+    logic learn_off;
+    logic free_storing;
+  } decide_command_t;
+
   // One event in the pipeline. Host commands carry their value in seq.
   typedef struct packed {
     logic                               valid;
@@ -36,7 +51,7 @@ package gft_feed_decide_pkg;
     logic [GFT_FEED_CELL_W-1:0]         head;
     logic [GFT_FEED_CELL_W-1:0]         tail;
     logic [GFT_FEED_PACKET_CELLS_W-1:0] cells;
-    gft_feed_cmd_e                      cmd;
+    decide_command_t                    cmd;
   } decide_event_t;
 
   // A chain of cells in the store

@@ -375,23 +375,42 @@ routes" and "Gaps and recovery", made exact as follows.
 * Lost gap. GAP command from ``expected`` for ``gap_end - expected``
   messages, ``expected = claim_end = gap_end``, and a held chain becomes the
   front chain.
-* Host commands. One command per feed waits, ``decide_regs_cmd_ready`` is low
-  while that feed's command waits, and a NONE command is taken and ignored.
-  A command is applied once nothing of the feed is in flight and no
-  session-end marker is due.
-  ENABLE sets ``enabled`` and clears ``ended`` and leaves the chains.
-  DISABLE, SET_EXPECTED and LEARN free all three chains, clear the gap and
-  ``heartbeat_end`` and flush the output unit. ``enabled`` is 0 after reset.
+* Host commands. ``decide_regs_cmd_ready`` is always high, so every command
+  is taken in the cycle it comes, and a NONE command is taken and ignored.
+  Each feed has a current record, which goes through the pipeline, and a
+  waiting record, into which every command of the feed is merged as if it
+  were applied right after the ones before it. The waiting record becomes
+  the current one in the cycle after the current one is done, so the
+  commands of a feed are applied in order, and a command never waits at the
+  port for the output unit. ``COMMAND_PENDING`` is set while either record
+  holds a command. A record is a set of bits: flush (free all three chains,
+  clear the gap and ``heartbeat_end``, flush the output unit), enable on or
+  off, clear the end, set ``expected`` to the record's value, learning on or
+  off, and the LEARN mark of packets still being stored (see the stored
+  pulse above). ENABLE sets enable on and clear the end and leaves the
+  chains. DISABLE sets flush and enable off, SET_EXPECTED sets flush, the
+  value and learning off, and LEARN sets flush, learning on and the mark,
+  which a later SET_EXPECTED in the record leaves set. A record is applied
+  once nothing of the feed is in flight and no session-end marker is due.
+  ``enabled`` is 0 after reset.
 * Flush. The pipeline counts, per feed, the CHAIN and GAP commands in the
   output queue (pushed at stage 3, less those the output unit takes), and the
-  flush carries the count of the cycle it leaves in. The command stays
-  pending, and is not picked again, until ``out_decide_flush_done`` answers
-  for its feed. When a DISABLE is answered with ``out_decide_resume``, the
-  command turns into a host event with no code and the resume point as its
-  value, and that event sets ``expected`` and ``claim_end`` to it before the
-  command clears. We move ``expected`` back only after DISABLE, because the
-  feed then takes no packet until it is enabled again, and SET_EXPECTED and
-  LEARN set their own.
+  flush carries the count of the cycle it leaves in. The record stays
+  current, and is not picked again, until ``out_decide_flush_done`` answers
+  for its feed. A record whose first flushing command is a DISABLE goes
+  through the pipeline twice. The first pass applies only the DISABLE and its
+  flush, so the feed takes no packet until the output has answered. The
+  second pass applies the rest of the record, with ``expected`` and
+  ``claim_end`` set to the resume point of ``out_decide_resume`` when the
+  output sends one and no later SET_EXPECTED in the record gives its own
+  value. We move ``expected`` back only after DISABLE, because SET_EXPECTED
+  and LEARN set their own. For example, while a DISABLE waits for its flush
+  answer, ENABLE and SET_EXPECTED 500 are merged into one waiting record and
+  applied together once the DISABLE is done. DISABLE and ENABLE merged into
+  one record run the second pass with the resume point and enable the feed
+  only then. A DISABLE merged behind a SET_EXPECTED or LEARN of the same
+  record finds nothing of the feed left in the output, so its resume point
+  is not needed.
 
 Chain operations and output commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

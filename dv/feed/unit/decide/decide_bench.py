@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from decide_model import (ALLOC, ALLOC_REQ, CFG, CHAIN, CUT, DATA, DROP, END, EVENT_NAMES, EVENTS,
                           FEEDS, FREE, HOST_CMD, LINK, LINES, OUT_CHAIN, OUT_CMD, OUT_CUT, OUT_END,
@@ -353,6 +353,9 @@ class DecideBench:
             for driver in self.line_drivers:
                 driver.step()
             self.drive()
+            # The command is taken at the next edge if the unit shows ready for it now
+            await ReadOnly()
+            self.host_ready_before = self.host_driving is not None and bool(int(dut.host_cmd_ready.value))
 
     def sample(self):
         dut = self.dut
@@ -400,8 +403,7 @@ class DecideBench:
         for feed in range(FEEDS):
             self.mismatch[feed] += STATE.unpack(part(state, STATE, feed))["mismatch"]
 
-        # The command was taken at the last edge if its feed had no command
-        # pending before it, which is what the ready showed then
+        # The command was taken at the last edge if the ready was high before it
         if self.host_driving is not None and self.host_ready_before:
             self.host_driving = None
 
@@ -432,10 +434,8 @@ class DecideBench:
         dut.request_ready.value = int(self.request_take)
         if self.host_driving is None and self.host_queue:
             self.host_driving = self.host_queue.popleft()
-        self.host_ready_before = False
         if self.host_driving is not None:
             feed, cmd, value = self.host_driving
-            self.host_ready_before = not self.state(feed)["command_pending"]
             dut.host_cmd.value = HOST_CMD.pack(valid=1, cmd=cmd, feed=feed, value=value)
         else:
             dut.host_cmd.value = 0

@@ -439,3 +439,70 @@ async def test_filled_gap_clears_lost_mark(dut):
         f"gap markers {bench.strategy.gaps[0]} sent without the wait, from the mark of a filled gap"
     assert bench.strategy.next[0] == 12, f"strategy at {bench.strategy.next[0]}"
     assert bench.state(0)["gap"] == GAP_WAIT
+
+
+async def write_taken(bench, commands):
+    """Write the commands one after the other, each once the one before it is taken, and
+    return how many cycles each took to be taken."""
+    for feed, cmd, value in commands:
+        bench.host(feed, cmd, value)
+    waits = []
+    start_cycle = bench.cycle
+    while bench.host_queue or bench.host_driving is not None:
+        driving = bench.host_driving
+        await bench.cycles(1)
+        if driving is not None and bench.host_driving is not driving:
+            waits.append(bench.cycle - start_cycle)
+            start_cycle = bench.cycle
+    return waits
+
+
+@watchdog(100000)
+async def test_commands_merged_behind_flush(dut):
+    """Feed 0's front chain waits in the output queue behind a strategy that takes nothing, and
+    the first command of each sequence below waits for the output's flush answer. The commands
+    after it are taken within four cycles each, and once the output goes on they are applied in
+    order: DISABLE then ENABLE resumes at the first message the strategy did not get, later
+    SET_EXPECTED and LEARN take effect after it, and a SET_EXPECTED before a DISABLE keeps its
+    value."""
+    bench = await start(dut)
+    base = 1
+    await restart(bench, 0, base)
+    # Each sequence with whether it leaves the feed learning and the SET_EXPECTED offset that
+    # stands at its end (None: the first message the strategy did not get)
+    sequences = [
+        ([(CMD_DISABLE, 0), (CMD_ENABLE, 0)], False, None),
+        ([(CMD_DISABLE, 0), (CMD_SET_EXPECTED, 500), (CMD_LEARN, 0), (CMD_ENABLE, 0)], True, None),
+        ([(CMD_SET_EXPECTED, 100), (CMD_DISABLE, 0), (CMD_ENABLE, 0), (CMD_DISABLE, 0),
+          (CMD_ENABLE, 0)], False, 100),
+        ([(CMD_LEARN, 0), (CMD_DISABLE, 0), (CMD_SET_EXPECTED, 200), (CMD_ENABLE, 0)], False, 200),
+    ]
+    for sequence, learning, offset in sequences:
+        bench.output.block_cut = True
+        bench.output.ready_chance = 0.0
+        assert await bench.send(0, Packet(0, base, 3)) == STORE
+        await bench.settle(20)
+        waits = await write_taken(bench, [(0, cmd, base + value) for cmd, value in sequence])
+        assert all(wait <= 4 for wait in waits), f"{sequence}: taken after {waits} cycles"
+        await bench.cycles(50)
+        assert bench.state(0)["command_pending"] == 1, f"{sequence}: applied before the flush answer"
+        bench.output.ready_chance = 1.0
+        bench.output.block_cut = False
+        await bench.settle(60)
+
+        state = bench.state(0)
+        assert state["command_pending"] == 0 and state["enabled"] == 1, f"{sequence}: {state}"
+        assert not state["front"] and not state["held"] and not state["standby"], f"{sequence}: {state}"
+        assert state["learning"] == int(learning), f"{sequence}: {state}"
+        expected = bench.strategy.next[0] if offset is None else base + offset
+        if not learning:
+            assert state["expected"] == expected, f"{sequence}: expected {state['expected']}, not {expected}"
+        bench.check_store_empty()
+
+        check = Packet(0, base + 1000 if learning else expected, 2)
+        bench.strategy.next[0] = check.seq
+        assert await bench.send(0, check) == CUT, f"{sequence}: feed does not cut through"
+        await bench.settle(20)
+        assert bench.strategy.next[0] == check.seq + 2
+        base = check.seq + 2
+        await command(bench, 0, CMD_SET_EXPECTED, base)
