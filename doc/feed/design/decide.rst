@@ -132,8 +132,9 @@ Line queues and answer time
 Each line keeps the record of its packet from the route decision to the
 verdict: feed, ``seq``, end, kind, route, whether it was ignored (wrong
 session, disabled or ended feed), whether a LEARN of its feed was applied
-after its route, and the verdict with its good bit once it has come. Verdicts of STORE and DROP packets, and stored pulses of bad
-packets, are taken outside the pipeline.
+after its route, and the verdict with its good bit once it has come.
+Verdicts of STORE and DROP packets, and stored pulses of bad packets, are
+taken outside the pipeline.
 
 A line holds two route records, oldest first. The parser holds a packet's
 last word until its verdict and a packet's payload until its route is known,
@@ -295,9 +296,9 @@ routes" and "Gaps and recovery", made exact as follows.
   for, so every decision that ends that gap drops it: a fill that closes it,
   its declaration as lost, the session-end marker and a DISABLE,
   SET_EXPECTED or LEARN. A gap that opens later waits and is requested like
-  any other. For example, with the gap ``[5, 10)`` marked and then filled by a
-  cut-through copy, the delivery of the held chain behind it opens ``[12,
-  30)`` up to a heartbeat, and that gap waits ``GAP_WAIT``. The refusal's
+  any other. For example, with the gap ``[5, 10)`` marked and then filled by
+  a cut-through copy, the delivery of the held chain behind it opens
+  ``[12, 30)`` up to a heartbeat, and that gap waits ``GAP_WAIT``. The refusal's
   answer comes two cycles after its route decision, while a decision that
   ends the gap can already be in stage 3, so in that cycle the end wins.
 * Before the store's initialization ends, a packet that would be stored is
@@ -310,10 +311,10 @@ routes" and "Gaps and recovery", made exact as follows.
   is stored ends learning at its route. For example, with [12, +2) routed
   to the store before LEARN and the learned [10, +2) stored after it, the
   later stored pulse of [12, +2) would otherwise be judged against the
-  learned ``expected`` of 10 and delivered. A duplicate is freed. A packet that covers ``expected`` and ends inside the
-  range in flight becomes the standby (freed if one exists). A packet inside
-  the range in flight that does not cover ``expected`` is freed and counted
-  as not adjacent. Then append to the front chain, start of the front chain,
+  learned ``expected`` of 10 and delivered. A duplicate is freed. A packet
+  that covers ``expected`` and ends inside the range in flight becomes the
+  standby (freed if one exists). A packet inside the range in flight that
+  does not cover ``expected`` is freed and counted as not adjacent. Then append to the front chain, start of the front chain,
   and above ``expected`` start, prepend to or append to the held chain.
   Prepend is tried before append, so a packet that covers the whole held chain
   and more goes in front of it.
@@ -387,7 +388,7 @@ routes" and "Gaps and recovery", made exact as follows.
   clear the gap and ``heartbeat_end``, flush the output unit), enable on or
   off, clear the end, set ``expected`` to the record's value, learning on or
   off, and the LEARN mark of packets still being stored (see the stored
-  pulse above). ENABLE sets enable on and clear the end and leaves the
+  pulse above). ENABLE sets enable on and the end clear, and leaves the
   chains. DISABLE sets flush and enable off, SET_EXPECTED sets flush, the
   value and learning off, and LEARN sets flush, learning on and the mark,
   which a later SET_EXPECTED in the record leaves set. A record is applied
@@ -408,9 +409,9 @@ routes" and "Gaps and recovery", made exact as follows.
   answer, ENABLE and SET_EXPECTED 500 are merged into one waiting record and
   applied together once the DISABLE is done. DISABLE and ENABLE merged into
   one record run the second pass with the resume point and enable the feed
-  only then. A DISABLE merged behind a SET_EXPECTED or LEARN of the same
-  record finds nothing of the feed left in the output, so its resume point
-  is not needed.
+  only then. A DISABLE merged behind an earlier SET_EXPECTED or LEARN of the
+  same record finds nothing of the feed left in the output after that
+  command's flush, so its resume point is not needed.
 
 Chain operations and output commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
