@@ -13,8 +13,8 @@ the store and parser were designed, and row HC-1 is a fault of the host
 commands that a top-level test found once the units were built. The fixes of
 DP-3 and HC-1 change the architecture. Decisions on one feed are two cycles
 apart, and a host command flushes the output unit. These two changes then got
-the same review, and rows HC-2 to HC-4 are its findings. Their unit tests
-fail until the faults are fixed and are listed in the known issues. Top-level
+the same review, and rows HC-2 to HC-4 are its findings, each with a unit
+test that failed before its fix. Top-level
 tests are in ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
 
 .. list-table::
@@ -194,11 +194,15 @@ tests are in ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
        commands were taken 308 and 309 cycles after the first write. The
        interface specification takes every command within four cycles.
      - medium
-     - Open. A pending command needs a place of its own per feed, so that
-       the command register is free within four cycles, or the
-       specification must bound the wait and say that other feeds' commands
-       wait too.
-     - Unit test ``test_decide_commands.test_second_command_taken_in_four_cycles``
+     - The decision unit takes every command in the cycle it comes. Each
+       feed has a waiting record behind its current one, and every command
+       is merged into it as if applied right after the commands before it,
+       so the commands of a feed are applied in order once the current one
+       is done. A record that starts with ``DISABLE`` takes two passes, the
+       second with the resume point, so a merged ``ENABLE`` enables the
+       feed only after that.
+     - Unit tests ``test_decide_commands.test_second_command_taken_in_four_cycles``
+       and ``test_commands_merged_behind_flush``
    * - HC-3
      - Feed 0's front chain waits behind a full output queue and a packet
        above ``expected`` is refused at the quota, which marks the feed's
@@ -211,8 +215,11 @@ tests are in ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
        heartbeat: [12, 30) is declared lost at once. Messages that either
        line or the server could still deliver get a gap marker.
      - medium
-     - Open. The mark must end with the gap it was set for, at a host
-       command and at the decision that closes that gap.
+     - The mark ends with the gap it was set for. Every decision that ends
+       that gap drops it: a fill that closes it, its declaration as lost,
+       the session-end marker and ``DISABLE``, ``SET_EXPECTED`` or
+       ``LEARN``. A refusal answered in the cycle of that decision was
+       routed before it and marks nothing.
      - Unit tests ``test_decide_commands.test_command_clears_lost_mark`` and
        ``test_filled_gap_clears_lost_mark``
    * - HC-4
@@ -223,7 +230,9 @@ tests are in ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
        packets still being stored when the command is applied. Every
        message delivered is still the exchange's own, in order.
      - low
-     - Open. Packets routed before a command need a mark that the command
-       sets, instead of the learning bit that a stored learned packet
-       clears.
+     - An applied ``LEARN`` marks the route and store records of every
+       packet of its feed still on its way to the store, and a marked
+       packet is freed at its stored pulse. The learning bit no longer
+       decides it, so a learned packet that is cut through or stored makes
+       no difference.
      - Unit test ``test_decide_commands.test_learn_frees_packet_being_stored``

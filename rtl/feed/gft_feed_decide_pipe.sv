@@ -57,6 +57,8 @@ module gft_feed_decide_pipe
     output logic                                                  timer_load,
     output logic                [           GFT_FEED_TIMER_W-1:0] timer_load_value,
     output logic                                                  mismatch,
+    output logic                                                  gap_ended,
+    input  logic                                                  stored_before_learn,
     output gft_feed_events_t                                      events
 );
 
@@ -285,6 +287,7 @@ module gft_feed_decide_pipe
     timer_load = 1'b0;
     timer_load_value = regs_decide_cfg.gap_wait;
     mismatch = 1'b0;
+    gap_ended = 1'b0;
     events = '0;
 
     learn = 1'b0;
@@ -447,10 +450,8 @@ module gft_feed_decide_pipe
 
         // A stored packet that ended good
         DECIDE_EV_STORED: begin
-          // A learning feed has offered nothing to the store since its LEARN,
-          // so this packet was routed before the command and is freed with
-          // the chains it freed
-          if (!state.enabled || (state.ended && !state.end_due) || state.learning) begin
+          // A packet routed before a LEARN is freed with the chains it freed
+          if (!state.enabled || (state.ended && !state.end_due) || stored_before_learn) begin
             chain_standby = chain_free(event_in.feed, packet);
           end else if (compare.end_le_expected
                        || (state.front.valid && compare.end_le_front_end)
@@ -564,46 +565,37 @@ module gft_feed_decide_pipe
           done_retry = state.gap != GFT_FEED_GAP_NONE && !declare_lost && !drain;
         end
 
-        // Host command, once nothing of the feed is in flight and no end marker is due
+        // Host commands, once nothing of the feed is in flight and no end
+        // marker is due. A disabled feed resumes where its stream stopped
+        // through set_expected.
         DECIDE_EV_HOST: begin
           if (state.in_flight || state.end_due) begin
             done_retry = 1'b1;
           end else begin
-            case (event_in.cmd)
-              GFT_FEED_CMD_ENABLE: begin
-                next_state.enabled = 1'b1;
-                next_state.ended   = 1'b0;
-              end
-              GFT_FEED_CMD_DISABLE, GFT_FEED_CMD_SET_EXPECTED, GFT_FEED_CMD_LEARN: begin
-                flush.valid = 1'b1;
-                flush.feed  = event_in.feed;
-                if (state.front.valid) chain_front = chain_free(event_in.feed, state.front);
-                if (state.held.valid) chain_held = chain_free(event_in.feed, state.held);
-                if (state.standby.valid) chain_standby = chain_free(event_in.feed, state.standby);
-                next_state.front.valid   = 1'b0;
-                next_state.held.valid    = 1'b0;
-                next_state.standby.valid = 1'b0;
-                next_state.gap           = GFT_FEED_GAP_NONE;
-                next_state.tries         = '0;
-                next_state.heartbeat_end = '0;
-                heartbeat_above          = 1'b0;
-                if (event_in.cmd == GFT_FEED_CMD_DISABLE) begin
-                  next_state.enabled = 1'b0;
-                end else if (event_in.cmd == GFT_FEED_CMD_SET_EXPECTED) begin
-                  next_state.expected  = event_in.seq;
-                  next_state.claim_end = event_in.seq;
-                  next_state.learning  = 1'b0;
-                end else begin
-                  next_state.learning = 1'b1;
-                end
-              end
-              // A disabled feed resumes where its stream stopped
-              GFT_FEED_CMD_NONE: begin
-                next_state.expected  = event_in.seq;
-                next_state.claim_end = event_in.seq;
-              end
-              default: ;
-            endcase
+            if (event_in.cmd.flush) begin
+              flush.valid = 1'b1;
+              flush.feed  = event_in.feed;
+              if (state.front.valid) chain_front = chain_free(event_in.feed, state.front);
+              if (state.held.valid) chain_held = chain_free(event_in.feed, state.held);
+              if (state.standby.valid) chain_standby = chain_free(event_in.feed, state.standby);
+              next_state.front.valid   = 1'b0;
+              next_state.held.valid    = 1'b0;
+              next_state.standby.valid = 1'b0;
+              next_state.gap           = GFT_FEED_GAP_NONE;
+              next_state.tries         = '0;
+              next_state.heartbeat_end = '0;
+              heartbeat_above          = 1'b0;
+              gap_ended                = 1'b1;
+            end
+            if (event_in.cmd.enable_on) next_state.enabled = 1'b1;
+            if (event_in.cmd.enable_off) next_state.enabled = 1'b0;
+            if (event_in.cmd.end_clear) next_state.ended = 1'b0;
+            if (event_in.cmd.set_expected) begin
+              next_state.expected  = event_in.seq;
+              next_state.claim_end = event_in.seq;
+            end
+            if (event_in.cmd.learn_on) next_state.learning = 1'b1;
+            if (event_in.cmd.learn_off) next_state.learning = 1'b0;
           end
         end
 
@@ -630,6 +622,7 @@ module gft_feed_decide_pipe
         next_state.heartbeat_end = '0;
         heartbeat_above          = 1'b0;
         timer_load               = 1'b0;
+        gap_ended                = 1'b1;
       end
 
       // Front chain reaches the held chain
@@ -655,6 +648,7 @@ module gft_feed_decide_pipe
         next_state.tries       = '0;
         next_state.learning    = 1'b0;
         heartbeat_above        = compare.gap_end_lt_heartbeat;
+        gap_ended              = 1'b1;
         events.decide_gap_lost = 1'b1;
         if (state.held.valid) begin
           next_state.front      = state.held;
@@ -670,6 +664,7 @@ module gft_feed_decide_pipe
           next_state.tries = '0;
           if (progress_closes) begin
             next_state.gap           = GFT_FEED_GAP_NONE;
+            gap_ended                = 1'b1;
             events.decide_gap_filled = 1'b1;
           end else begin
             next_state.gap = GFT_FEED_GAP_WAIT;

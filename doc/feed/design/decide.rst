@@ -131,9 +131,10 @@ Line queues and answer time
 
 Each line keeps the record of its packet from the route decision to the
 verdict: feed, ``seq``, end, kind, route, whether it was ignored (wrong
-session, disabled or ended feed), and the verdict with its good bit once it
-has come. Verdicts of STORE and DROP packets, and stored pulses of bad
-packets, are taken outside the pipeline.
+session, disabled or ended feed), whether a LEARN of its feed was applied
+after its route, and the verdict with its good bit once it has come.
+Verdicts of STORE and DROP packets, and stored pulses of bad packets, are
+taken outside the pipeline.
 
 A line holds two route records, oldest first. The parser holds a packet's
 last word until its verdict and a packet's payload until its route is known,
@@ -291,18 +292,29 @@ routes" and "Gaps and recovery", made exact as follows.
   marks nothing. Once nothing of the feed is in flight and it has no front
   chain, a marked feed with an open gap has the gap declared lost. Without an
   open gap there is no known gap end, so the mark is dropped and the range is
-  found later like any other loss.
+  found later like any other loss. The mark belongs to the gap it was set
+  for, so every decision that ends that gap drops it: a fill that closes it,
+  its declaration as lost, the session-end marker and a DISABLE,
+  SET_EXPECTED or LEARN. A gap that opens later waits and is requested like
+  any other. For example, with the gap ``[5, 10)`` marked and then filled by
+  a cut-through copy, the delivery of the held chain behind it opens
+  ``[12, 30)`` up to a heartbeat, and that gap waits ``GAP_WAIT``. The refusal's
+  answer comes two cycles after its route decision, while a decision that
+  ends the gap can already be in stage 3, so in that cycle the end wins.
 * Before the store's initialization ends, a packet that would be stored is
   dropped without asking and counts ``decide_no_cells``.
 * Stored pulse, in this order: a disabled feed, an ended one with no marker
-  due, or a learning one frees the packet. A learning feed has asked the
-  store for nothing since its LEARN, so the packet was routed before the
-  command, and judged against the old ``expected`` it could form a held
-  chain that the next learned header leaves below ``expected``. A
-  duplicate is freed. A packet that covers ``expected`` and ends inside the
-  range in flight becomes the standby (freed if one exists). A packet inside
-  the range in flight that does not cover ``expected`` is freed and counted
-  as not adjacent. Then append to the front chain, start of the front chain,
+  due, or a packet routed to the store before a LEARN frees the packet. An
+  applied LEARN marks every route record and store record of its feed, and
+  the stored pulse in stage 3 reads the mark of its line's head store
+  record. We cannot use the learning bit here, because a learned packet that
+  is stored ends learning at its route. For example, with [12, +2) routed
+  to the store before LEARN and the learned [10, +2) stored after it, the
+  later stored pulse of [12, +2) would otherwise be judged against the
+  learned ``expected`` of 10 and delivered. A duplicate is freed. A packet
+  that covers ``expected`` and ends inside the range in flight becomes the
+  standby (freed if one exists). A packet inside the range in flight that
+  does not cover ``expected`` is freed and counted as not adjacent. Then append to the front chain, start of the front chain,
   and above ``expected`` start, prepend to or append to the held chain.
   Prepend is tried before append, so a packet that covers the whole held chain
   and more goes in front of it.
@@ -364,23 +376,42 @@ routes" and "Gaps and recovery", made exact as follows.
 * Lost gap. GAP command from ``expected`` for ``gap_end - expected``
   messages, ``expected = claim_end = gap_end``, and a held chain becomes the
   front chain.
-* Host commands. One command per feed waits, ``decide_regs_cmd_ready`` is low
-  while that feed's command waits, and a NONE command is taken and ignored.
-  A command is applied once nothing of the feed is in flight and no
-  session-end marker is due.
-  ENABLE sets ``enabled`` and clears ``ended`` and leaves the chains.
-  DISABLE, SET_EXPECTED and LEARN free all three chains, clear the gap and
-  ``heartbeat_end`` and flush the output unit. ``enabled`` is 0 after reset.
+* Host commands. ``decide_regs_cmd_ready`` is always high, so every command
+  is taken in the cycle it comes, and a NONE command is taken and ignored.
+  Each feed has a current record, which goes through the pipeline, and a
+  waiting record, into which every command of the feed is merged as if it
+  were applied right after the ones before it. The waiting record becomes
+  the current one in the cycle after the current one is done, so the
+  commands of a feed are applied in order, and a command never waits at the
+  port for the output unit. ``COMMAND_PENDING`` is set while either record
+  holds a command. A record is a set of bits: flush (free all three chains,
+  clear the gap and ``heartbeat_end``, flush the output unit), enable on or
+  off, clear the end, set ``expected`` to the record's value, learning on or
+  off, and the LEARN mark of packets still being stored (see the stored
+  pulse above). ENABLE sets enable on and the end clear, and leaves the
+  chains. DISABLE sets flush and enable off, SET_EXPECTED sets flush, the
+  value and learning off, and LEARN sets flush, learning on and the mark,
+  which a later SET_EXPECTED in the record leaves set. A record is applied
+  once nothing of the feed is in flight and no session-end marker is due.
+  ``enabled`` is 0 after reset.
 * Flush. The pipeline counts, per feed, the CHAIN and GAP commands in the
   output queue (pushed at stage 3, less those the output unit takes), and the
-  flush carries the count of the cycle it leaves in. The command stays
-  pending, and is not picked again, until ``out_decide_flush_done`` answers
-  for its feed. When a DISABLE is answered with ``out_decide_resume``, the
-  command turns into a host event with no code and the resume point as its
-  value, and that event sets ``expected`` and ``claim_end`` to it before the
-  command clears. We move ``expected`` back only after DISABLE, because the
-  feed then takes no packet until it is enabled again, and SET_EXPECTED and
-  LEARN set their own.
+  flush carries the count of the cycle it leaves in. The record stays
+  current, and is not picked again, until ``out_decide_flush_done`` answers
+  for its feed. A record whose first flushing command is a DISABLE goes
+  through the pipeline twice. The first pass applies only the DISABLE and its
+  flush, so the feed takes no packet until the output has answered. The
+  second pass applies the rest of the record, with ``expected`` and
+  ``claim_end`` set to the resume point of ``out_decide_resume`` when the
+  output sends one and no later SET_EXPECTED in the record gives its own
+  value. We move ``expected`` back only after DISABLE, because SET_EXPECTED
+  and LEARN set their own. For example, while a DISABLE waits for its flush
+  answer, ENABLE and SET_EXPECTED 500 are merged into one waiting record and
+  applied together once the DISABLE is done. DISABLE and ENABLE merged into
+  one record run the second pass with the resume point and enable the feed
+  only then. A DISABLE merged behind an earlier SET_EXPECTED or LEARN of the
+  same record finds nothing of the feed left in the output after that
+  command's flush, so its resume point is not needed.
 
 Chain operations and output commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
