@@ -241,7 +241,7 @@ control and 15 data rows of the drawn share.
      - ``decide``
      - A line's older route record takes every verdict and one that never
        came, so the next packet's verdict overwrites the one before it.
-     - ``test_decide.test_cut_and_duplicates``
+     - ``test_decide_commands.test_command_in_every_phase_of_a_delivery``
    * - F34
      - ``decide``
      - A line's oldest store record that waits for its stored pulse is
@@ -251,7 +251,7 @@ control and 15 data rows of the drawn share.
      - ``decide``
      - ``DISABLE``, ``SET_EXPECTED`` and ``LEARN`` no longer send their
        flush to the output unit, so a chain being read runs on.
-     - ``test_decide.test_host_command_flushes_output``
+     - ``test_decide_commands.test_command_in_every_phase_of_a_delivery``
    * - F36
      - ``out``
      - The output unit stops every chain read as if its feed had been
@@ -265,7 +265,7 @@ control and 15 data rows of the drawn share.
    * - F38
      - ``decide``
      - A packet routed to the store sets learning instead of ending it.
-     - ``test_decide.test_standby_copy``
+     - ``test_decide_commands.test_command_in_every_phase_of_a_delivery``
 
 Run on the merged design
 ------------------------
