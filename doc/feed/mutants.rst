@@ -279,3 +279,11 @@ F23, F24, F29 and F36). None is waived or proved equivalent. The killing test
 of every row is in the table. F15 is now caught first by
 ``test_tx_reset.test_idle_until_init``, the others of the first 30 by the
 same tests as before.
+
+The table was run again on this design, after three later mends of the
+decision unit (the lost mark of a store refusal, LEARN on packets still being
+stored, and host commands merged per feed). Rows whose lines moved were set to
+their new lines first. All 38 rows applied and were killed, in 671 s. F33,
+F35 and F38 are now caught first by
+``test_decide_commands.test_command_in_every_phase_of_a_delivery``, which the
+table names.

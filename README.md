@@ -121,10 +121,12 @@ the simulator; each figure is printed by its test):
 
 `make test` runs 225 feed tests, 111 in the 8 unit folders and 114 in the 26
 top-level modules. In the last run 223 passed and the two latency tests failed
-as known issues. The coverage, mutant and proof rows were measured on the
-merged design with the line queues, the host-command flush and the
-session-end marker from a timer event, the coverage row with the feed
-folders alone.
+as known issues. The coverage and proof rows were measured on the merged
+design with the line queues, the host-command flush and the session-end
+marker from a timer event, before three later mends of the decision unit (the
+lost mark of a store refusal, LEARN on packets still being stored and host
+commands merged per feed), the coverage row with the feed folders alone. The
+mutant and synthesis rows were measured after those mends.
 
 ## Engine documents
 
