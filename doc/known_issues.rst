@@ -42,7 +42,7 @@ Targets and checks not met or not run
        and the engine's top level from three states. Its runs are already
        spread over every core.
    * - Cover points that no test counts
-     - The test table names 158 cover points that their tests do not count
+     - The test table names 166 cover points that their tests do not count
        with ``tb.cover``, so ``make coverage`` reports them as missed
        whether or not a test reaches them. They are the sweeps of the
        directed tests (10G phases, cases of a corner), range ends that the
@@ -50,6 +50,13 @@ Targets and checks not met or not run
        and register cases. Each needs a count in its test at the step that
        reaches it. These are the points, by test module:
 
+       * ``test_abort_rearm: every position of the pattern at 10G``
+       * ``test_arm_after_abort_release: every position of the pattern at 10G``
+       * ``test_random_templates: template commands while an order of the template is armed or on the wire``,
+         ``test_random_templates: host frame of 1 byte between orders``,
+         ``test_random_templates: host frame of 1518 bytes between orders``
+       * ``test_host_bound_orders: host frame past its bound between orders, with a yield``,
+         ``test_host_bound_orders: host frame past its bound between orders, without a yield``
        * ``test_link_after_abort: start right after an error block``,
          ``test_link_after_abort: host frame after an error block``,
          ``test_link_after_abort: host frame after a terminate``,
@@ -64,8 +71,6 @@ Targets and checks not met or not run
        * ``test_corner_commit_abort: three 10G phases``
        * ``test_corner_arm_after_abort: two 10G phases``,
          ``test_corner_arm_after_abort: every position of the pattern for the abort``
-       * ``test_abort_rearm: every position of the pattern at 10G``
-       * ``test_arm_after_abort_release: every position of the pattern at 10G``
        * ``test_corner_early_late_word: two 10G phases``,
          ``test_corner_early_late_word: early word with one late field``,
          ``test_corner_early_late_word: early word with four late fields``
@@ -196,11 +201,6 @@ Targets and checks not met or not run
          ``test_rules_host: host FIFO overflow``,
          ``test_rules_host: host frame past its bound under full order load``
        * ``test_host_short_10g: first word at every pattern offset``
-       * ``test_random_templates: template commands while an order of the template is armed or on the wire``,
-         ``test_random_templates: host frame of 1 byte between orders``,
-         ``test_random_templates: host frame of 1518 bytes between orders``
-       * ``test_host_bound_orders: host frame past its bound between orders, with a yield``,
-         ``test_host_bound_orders: host frame past its bound between orders, without a yield``
        * ``test_rules_regs: refused command``,
          ``test_rules_regs: refused commit``,
          ``test_rules_regs: edge descriptors``,

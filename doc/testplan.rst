@@ -1144,21 +1144,15 @@ all, so checkers keep sampled values in flops or in packed copies.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage JOBS=3 TESTS="dv/unit/* dv/top"``,
+The figures below are from ``make coverage JOBS=2 TESTS="dv/unit/* dv/top"``,
 the engine's folders alone, on the design with the mends for short host
 frames at 10G, an order armed beside a dropped order, a line written into a
-valid template and the abort release in the arm's checks, with assertions on.
-That run came before the arbiter's host age change and before the top-level
-tests ``test_host_lengths_10g``, ``test_random_templates``,
-``test_arm_after_miss_release``, ``test_host_bound_orders`` and
-``test_arm_after_abort_release_10g`` and the later versions of
-``test_template_line_write``, ``test_abort_rearm`` and
-``test_corner_arm_after_abort``, which it did not run.
-All 816 test runs passed: 194 unit tests from zero and again from random seed
-1, and 107 top-level tests from zero and on each of three random initial
-states. The run took 90 minutes with three jobs on eight cores kept at a load
-of about 25 by other work. ``make coverage`` prints the same figures per RTL
-file. The lowest files are ``gft_pcs_tx``, ``gft_mac_tx`` and
+valid template, the abort release in the arm's checks and the arbiter's host
+age, with assertions on. All 850 test runs passed: 195 unit tests from zero
+and again from random seed 1, and 115 top-level tests in 66 modules from zero
+and on each of three random initial states. The run took 90 minutes with two
+jobs on eight cores shared with other work. ``make coverage`` prints the same
+figures per RTL file. The lowest files are ``gft_pcs_tx``, ``gft_mac_tx`` and
 ``gft_crc32_pkg``, whose functions only fill constant tables (see below).
 
 .. list-table::
@@ -1187,15 +1181,15 @@ file. The lowest files are ``gft_pcs_tx``, ``gft_mac_tx`` and
      - 4,824 of 4,891 (98.6 %)
      - 1,402 of 1,422 (98.6 %)
 
-Of the 323 engine cover points, 165 were hit and 158 were missed, every one
-of them a point that its test does not count (see Cover points). The report
-of that run failed on these 158, which the known issues did not name yet.
-``dv/coverage/report.py`` run again on the same build after the known issues
-listed them passed. The mended units reach 100 % of
+Of the 344 engine cover points, 178 were hit and 166 were missed, every one
+of them a point that its test does not count (see Cover points). The known
+issues name all 166, so the report passed. The mended units reach 100 % of
 lines and branches (``gft_tx_fetch``, ``gft_tx_frame_control``,
 ``gft_tcp_tx_arm``), 100 % of lines and 99.0 % of branches
-(``gft_regs_file``) and 99.0 % of lines and 100 % of branches
-(``gft_tx_template``). The feed handler's folders were not part of this run.
+(``gft_regs_file``), 99.0 % of lines and 100 % of branches
+(``gft_tx_template``) and 98.8 % of lines and 93.9 % of branches
+(``gft_tx_arb``, the same lines and branches missed as before its change).
+The feed handler's folders were not part of this run.
 
 Exclusions
 ~~~~~~~~~~

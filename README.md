@@ -169,7 +169,7 @@ tools behind each step and their versions are in
 | Random runs with link faults, slips, high BER, drains, freezes and removes | as above, every outcome | 25G: 1,500 accepted, 1,052 committed, every outcome seen; 10G: 400 accepted, 274 committed; cut committed frames reach the peer once, pool back to 512 cells | `make test` (`test_random_faults`, `test_random_faults_10g`) |
 | Longest ACK wait while orders fill the line and the peer sends data on every session | `ACK_BOUND` plus one frame | 297 cycles at 25G and 338 at 10G with `ACK_BOUND` 256, none late | `make test` (`test_range_ack_bound`) |
 | Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns | 0 ps | +392.7 ps, 0 failing endpoints, 294,026 cells (built for speed) | `make synth` |
-| Line and branch coverage, checkers and RAM models excluded | 90% each, and every cover point of the test plan | 98.6% of lines (4,824 of 4,891), 98.6% of branches (1,402 of 1,422), all 816 runs passed with assertions on, every unit folder also from one random initial state and the top level from three; 165 of 323 cover points hit, the other 158 not counted by their tests (missed, see known issues); run before the arbiter's host age change and the newest top-level tests (see the test plan) | `make coverage` |
+| Line and branch coverage, checkers and RAM models excluded | 90% each, and every cover point of the test plan | 98.6% of lines (4,824 of 4,891), 98.6% of branches (1,402 of 1,422), all 850 runs passed with assertions on, every unit folder also from one random initial state and the top level from three; 178 of 344 cover points hit, the other 166 not counted by their tests (missed, see known issues) | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 44 rows (30 drawn, 14 at the mended transmit lines), every row applied: 43 killed, 1 proved equivalent (M20), none waived; the three arbiter rows run again after its last change | `make mutants` |
 | Formal proofs | pass | 7 engine tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells; 6 passed in one run at a load of 25 to 30, where the bounded pool task hit its 30-minute limit, and it passed in 403 s run again alone | `make formal` |
 | Elaboration of the whole engine | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` |
