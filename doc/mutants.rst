@@ -399,5 +399,10 @@ and M48 (control, ``gft_tx_arb.sv``) was added at that line with
 ``test_tx_arb.class_priority_and_round_robin``) in 64 s. The arbiter is listed
 only by the ``tx_arb`` and ``txctl`` unit folders, no row belongs to
 ``txctl``, and the other units' RTL and unit tests did not change, so the
-other 41 rows were not run again. The table now holds 44 rows: 30 drawn and
-14 at chosen lines.
+other 41 rows were not run again then. The table now holds 44 rows: 30
+drawn and 14 at chosen lines.
+
+The last run, ``python3 dv/mutants/run.py --jobs 2`` on the RTL with every
+mend including the arbiter's, applied every row at its line, killed 43 rows
+with the same tests as above and left M20, proved equivalent, so it passed
+(44 passed, 0 failed) in 621 s.

@@ -170,7 +170,7 @@ tools behind each step and their versions are in
 | Longest ACK wait while orders fill the line and the peer sends data on every session | `ACK_BOUND` plus one frame | 297 cycles at 25G and 338 at 10G with `ACK_BOUND` 256, none late | `make test` (`test_range_ack_bound`) |
 | Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns | 0 ps | +392.7 ps, 0 failing endpoints, 294,026 cells (built for speed) | `make synth` |
 | Line and branch coverage, checkers and RAM models excluded | 90% each, and every cover point of the test plan | 98.6% of lines (4,824 of 4,891), 98.6% of branches (1,402 of 1,422), all 850 runs passed with assertions on, every unit folder also from one random initial state and the top level from three; 178 of 344 cover points hit, the other 166 not counted by their tests (missed, see known issues) | `make coverage` |
-| Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 44 rows (30 drawn, 14 at the mended transmit lines), every row applied: 43 killed, 1 proved equivalent (M20), none waived; the three arbiter rows run again after its last change | `make mutants` |
+| Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 44 rows (30 drawn, 14 at the mended transmit lines), every row applied: 43 killed, 1 proved equivalent (M20), none waived | `make mutants` |
 | Formal proofs | pass | 7 engine tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells; 6 passed in one run at a load of 25 to 30, where the bounded pool task hit its 30-minute limit, and it passed in 403 s run again alone | `make formal` |
 | Elaboration of the whole engine | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
