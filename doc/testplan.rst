@@ -924,10 +924,96 @@ Tests
        and 16 cycles of the cycle it was complete.
      - host frame past its bound between orders, with and without a yield
      -
+   * - ``test_bound_yield_acks``, ``test_bound_yield_acks_10g``
+     - With ``ACK_BOUND`` 384, 128-byte orders on four sessions run back to
+       back as in ``test_host_bound_orders``, and the peer sends data on
+       other sessions, which carry no orders, so that their ACKs go out only
+       by the bound or while no order waits. The cases are a pair of
+       in-order segments left alone, the same with one yield forced half
+       way to the bound (the waiting order aborted four cycles before the
+       terminate load ahead and the next armed 0 to 6 cycles after it), with
+       three yields, with a yield at about every order frame end of the
+       wait, pairs on three sessions one order frame apart and on
+       four sessions at once, and three segments past a hole followed by
+       the segment that fills it. The specification lets an ACK become due
+       up to 32 cycles after the segment's last block, so the wait is judged
+       from the latest cycle it can have become due. Once the bound has
+       passed, the frame on the wire may end and one more frame, picked as
+       that one ends, may start before the ACK, with 4 cycles (8 at 10G)
+       for the pick. Frames past their own bounds may go ahead too. The
+       three duplicate ACKs must follow each other with no data frame
+       between them once the bound has passed. No frame may start ahead of
+       an accepted order unless its bound can have passed, and every
+       committed order must start at the first block the gap rule allows
+       behind the frame ahead of it or within 3 cycles of its arm.
+     - pure ACK past its bound after a yield 25G and 10G
+     -
+   * - ``test_bound_yield_retransmit``, ``test_bound_yield_retransmit_10g``
+     - The same order pressure and checks with ``RETRANS_BOUND`` 512 and
+       the µs tick at 32 cycles. An order of a session outside the order
+       stream is lost by the peer, and three duplicate ACKs make it due for
+       fast retransmission: left alone, with one yield and a re-arm 0 to 6,
+       8, 12, 16, 24 and 32 cycles after the terminate load, with three
+       yields, and with a yield at about every order frame end of the wait.
+       A retransmission took an idle line only when the re-arm came 8
+       cycles (25G) or 12 cycles (10G) or more after the load, and then
+       started 9 to 11 cycles after it, so the shorter delays make a
+       granted retransmission yield. The specification gives no start
+       latency for a retransmission, so these figures are recorded only.
+       One more fast retransmission is made to yield and its message is
+       then acknowledged by the peer, and it must never be sent. The
+       specification does not say how soon the third duplicate
+       ACK makes the retransmission due, so the test takes the 32 cycles in
+       which a segment is processed. Three more lost orders on sessions
+       with a base RTO of 20 µs are sent again on the RTO, due one tick
+       either side of 20 µs after the commit point. ``fast_retransmit``
+       must count 16 and ``rto_expiry`` at least 3.
+     - retransmission past its bound after a yield 25G and 10G
+     -
+   * - ``test_bound_yield_host``, ``test_bound_yield_host_10g``
+     - The same order pressure and checks with ``HOST_BOUND`` 512, and two
+       host frames sent back to back five times: 100 and 100 bytes left
+       alone, then 100 and 100, 1500 and 100, 100 and 1500, 100 and 100
+       again with a yield at about every order frame end, and 60 and 1518
+       bytes, with yields forced during the wait of each. The first frame waits from the cycle it is complete.
+       The specification does not say when the wait of the second starts,
+       so it is judged from the later of its completion and the end of the
+       first, and its wait from its own completion is recorded.
+     - second host frame past its bound after a yield 25G and 10G
+     -
+   * - ``test_bound_yield_random``, ``test_bound_yield_random_10g``
+     - 40,000 cycles of the same order pressure with ``ACK_BOUND`` 384,
+       ``RETRANS_BOUND`` 512 and ``HOST_BOUND`` 640, and a yield forced
+       every 20 to 200 cycles with a random re-arm delay of 0 to 6 cycles.
+       At random times the peer sends pairs of segments, one to three
+       segments past a hole and then the filling segment, or loses an order
+       and sends three duplicate ACKs, and the host sends one or two frames
+       of 1 to 1518 bytes. Every ACK, retransmission and host frame is held
+       to the checks above, and the peer's stream, the payload stream and
+       the host frames must be complete.
+     - random frames past their bounds with yields 25G and 10G
+     -
+   * - ``test_bound_yield_probe``, ``test_bound_yield_probe_10g``
+     - A session with a peer window of 0 and a base RTO of 20 µs, with the
+       µs tick at 32 cycles and nothing outstanding, sends window probes.
+       The first two go out on an idle line and must be 40 µs apart (the
+       RTO doubled, within one tick). They give the expiry times, because
+       the specification does not say when the probe timer starts. Three
+       more are then sent behind back-to-back orders with a yield half way
+       to the bound, each due one tick either side of the doubled RTO
+       after the expiry before it. The specification does not name the
+       bound of a window probe. The test holds probes to ``ACK_BOUND``
+       (384), as a probe counts as a pure ACK for duplicate ACKs, with the
+       other checks above. ``window_probe`` must count every probe and the
+       session must stay ACTIVE.
+     - window probe past its bound after a yield 25G and 10G
+     -
 
 Findings DR-03, DR-05, DR-07, DR-08, DR-10, DR-12 and DR-13 have no
-top-level test yet. The outcome ``SESSION`` (drain and freeze), window probes
-and random initial state are not exercised either.
+top-level test yet. The outcome ``SESSION`` (drain and freeze) and random
+initial state are not exercised either. Window probes are sent only in
+``test_bound_yield_probe``, which does not open the window again or reach
+``PROBE_LIMIT``.
 
 Apart from the late-field runs, which end orders by late misses, no
 ``test_range_*`` run aborts an order, so a frame that ends without a good
@@ -1189,7 +1275,9 @@ lines and branches (``gft_tx_fetch``, ``gft_tx_frame_control``,
 (``gft_regs_file``), 99.0 % of lines and 100 % of branches
 (``gft_tx_template``) and 98.8 % of lines and 93.9 % of branches
 (``gft_tx_arb``, the same lines and branches missed as before its change).
-The feed handler's folders were not part of this run.
+The feed handler's folders were not part of this run, and neither were the
+five ``test_bound_yield_*`` modules, which came later. Their ten cover points
+have not been judged by a coverage run yet.
 
 Exclusions
 ~~~~~~~~~~

@@ -8,8 +8,9 @@ as the engine's list: a failing test named here in double backquotes is
 reported as a known failure and does not fail the run, and a listed test that
 passes is reported so that its row can be removed. make mutants reads it
 for the feed handler's surviving faults, named by their id, and make coverage
-for the checkers' cover points that were not hit, named as ``label`` or
-``checker: label``. A missed point that is not named here fails the report.
+for the cover points that were not hit, a checker's named as ``label`` or
+``checker: label`` and a test plan's as ``point`` or ``module: point``. A
+missed point that is not named here fails the report.
 
 Failing tests and surviving faults
 ----------------------------------
@@ -26,6 +27,26 @@ Failing tests and surviving faults
    * - ``test_targets.test_latency_25g``
      - The same latency miss, measured over a mix of message sizes on all 8
        feeds.
+   * - ``test_decide_commands.test_second_command_taken_in_four_cycles``
+     - A command for a feed whose previous command still waits for the
+       output's flush answer is taken only after that answer, about 300
+       cycles in the test and without bound while the strategy holds
+       ``tready`` low. The command port holds one command, so the commands
+       of every other feed wait behind it. The interface specification
+       takes every command within four cycles (design review row HC-2).
+   * - ``test_decide_commands.test_command_clears_lost_mark``
+     - A store refusal's lost mark outlives the gap it was set for. After
+       ``SET_EXPECTED`` has closed that gap, the next gap is declared lost
+       at once with no wait and no request (design review row HC-3).
+   * - ``test_decide_commands.test_filled_gap_clears_lost_mark``
+     - The same mark, when the gap it was set for is filled and the
+       delivery of the held chain opens a gap up to a heartbeat in the same
+       decision. The new gap is declared lost at once (row HC-3).
+   * - ``test_decide_commands.test_learn_frees_packet_being_stored``
+     - A packet routed to the store before ``LEARN`` and stored after it is
+       judged against the learned ``expected`` when the learned packet was
+       itself stored, and reaches the strategy. The LEARN row frees it
+       (design review row HC-4).
 
 Targets and checks not met or not run
 -------------------------------------
@@ -55,14 +76,43 @@ Targets and checks not met or not run
    * - Random initial state at the feed top level
      - The feed top-level tests run from one random initial state (seed 1)
        in make coverage, not three.
+   * - ``store refusal with the store full``
+     - This test-plan cover point is missed. The full-store tests of
+       test_store (25G and 10G) still have 146 and 256 free cells when their
+       traffic is sent, because each of the four feeds reaches its quota of
+       128 cells first, so their refusals come from the quota. No other
+       top-level test refuses a packet for too few free cells.
    * - Store cell proof
      - The store's cell ownership is checked at 8 cells only to 15 or 16
-       cycles after reset (make formal, the feed_store tasks), which
-       reaches the first grants and a bad-packet free but not a LINK, a FREE
-       or a chain read (covers show those from cycle 16 to 19). Induction did
-       not decide its step within 10 minutes with either solver, and PDR did
-       not converge. The simulation assertions of the same properties run in
-       every store test.
+       cycles after reset, and the reader's two properties to 18 (make
+       formal, the feed_store tasks). That reaches the first grants, a
+       bad-packet free and, for the reader, a drop in the middle of a chain,
+       but not a LINK for the chain properties, a FREE or a chain read to
+       its end. Induction did not decide its step within 10 minutes with
+       either solver, and PDR did not converge. The simulation assertions of
+       the same properties run in every store test.
+   * - Protocol models and the later mends
+     - The route model leaves out session ends and host commands, ``LEARN``
+       among them (Feed handler models), and the decision-pipeline model
+       leaves out these and heartbeats (Feed handler design, Pipeline model).
+       The session-end drain of a held chain and an open gap, a ``LEARN``
+       whose packet is stored and the flush of a chain being read are
+       therefore checked only by the unit and top-level tests and the
+       mutant rows on their lines.
+   * - Output unit figures after the flush was added
+     - The output unit's Verilator runs, its line and branch coverage and
+       its synthesis alone (design document, Results) were not run again
+       after the flush logic and its unit test test_flush_stops_chain were
+       added. Only the simulator runs of make test were.
+   * - make model on a loaded machine
+     - The decision-pipeline model's ``shapes`` run explores 1,164,696
+       states. With a load of about 25 on eight cores it took 727 s, past the
+       limit of 600 s that make model gives each run, so make model failed
+       there although the run, started again alone, ended with no error. The
+       other two pipeline runs took 283 s and 94 s on the same machine. In
+       another run at a load of 25 to 30 the ``late`` run also stopped at
+       600 s, and at a load of about 16 ``late`` and ``shapes`` passed in
+       270 s and 446 s.
    * - Per-feed delivery proof
      - The proof that a feed's good delivered sequence numbers never go
        backwards or skip without a gap marker is not written. The top-level
@@ -70,8 +120,25 @@ Targets and checks not met or not run
    * - Random run, quota pressure and lost answers
      - The 20,000-packet random run (test_random.test_random_25g) ended
        with no store refusal and no gap marker, so it did not exercise a
-       refusal or a declared gap. Those are covered by the test_store,
-       test_requests and test_heartbeat modules.
+       refusal or a declared gap. The stress modules do (test_stress and
+       test_stress_commands declare gaps lost, test_stress_pressure through
+       refusals too), with fewer packets.
+   * - Stress checks where the store drops good copies
+     - A gap marker over a message that a line brought good is accepted in
+       a whole stress run once the store has refused a packet or freed one
+       as not adjacent, and over a server's copy once it has refused one,
+       since which copy was dropped cannot be seen at the ports. The check
+       that no request asks for a message that came good is then off too.
+       Copies are freed as not adjacent in most runs (172 to 369 in the 25G
+       stress runs), so only the server's copies and the rule that every
+       declared gap was requested first still hold there.
+       test_stress_pressure refuses packets on purpose and keeps neither.
+   * - Stress runs outside the checks
+     - The stress modules inject no line faults, truncated or aborted
+       frames, malformed packets, session mismatches or host frames, give
+       no host command to a feed that is about to end its session, and
+       start no new session on an ended feed. Other modules cover those
+       alone.
 
 Features not built and weaknesses
 ---------------------------------
@@ -87,12 +154,6 @@ Features not built and weaknesses
        by a later packet, heartbeat or session end. If it is the last packet
        of a feed and none of these follows, the stream stops before it with
        no gap marker.
-   * - Route answer at its limit
-     - The worst-case route answer comes exactly 12 cycles after the request
-       (an earlier event of the feed, the other line's request for the same
-       feed first, then a store grant), which the parser's delay FIFO of 16
-       words holds with one word to spare. The parser and decision checkers
-       assert both limits.
    * - Feed state while a session end drains
      - Between a session end and its marker each gap is declared lost through
        the gap timer loaded with zero, and the marker itself goes out through
@@ -105,6 +166,42 @@ Features not built and weaknesses
        follows the feed's held and front chains, so while the strategy holds
        ``tready`` low with the output full, ``COMMAND_PENDING`` stays set and
        a ``DISABLE`` does not free the chains.
+   * - Decision budget at the line rate
+     - One feed that carries every shortest packet on both lines at 25G
+       needs up to five decisions per packet time of 10.75 cycles, and gets
+       5.4 with decisions two cycles apart, a margin of about 8%. The depth
+       of four store records a line comes from the wait budget in the
+       decision unit's design, not from a proof. The checker asserts that
+       they never overflow, and the line-rate unit tests reach the case with
+       skews of -60 to 60 cycles, but other mixes (several feeds with chains
+       and timers at once) are exercised only by the random tests.
+   * - Stored pulses held for a delivery
+     - While any feed has a front chain to deliver, the stored pulses of
+       every feed wait until the chain queue has drained and the delivery
+       has gone, about 12 cycles at most. This delays other feeds' stored
+       packets by that much. The hold rests on reasoning: the line-rate unit
+       tests also pass with it removed, so no test shows the delivery
+       starving without it.
+   * - A packet being stored when ``SET_EXPECTED`` is applied
+     - A packet of the feed that was routed to the store before the command
+       and ends after it is not freed with the feed's stored packets. It is
+       judged at its end against the new ``expected`` like any stored packet,
+       so it can start the front or held chain, and one above the new value
+       opens a gap that is requested. The same happens after ``LEARN`` when
+       the learned packet is cut through and its good verdict is taken
+       before the stored packet's end, which the interface specification's
+       LEARN row does not allow. Every message then delivered is still the
+       exchange's message at its sequence number, in order.
+   * - Session end below what was delivered
+     - A good session-end packet whose sequence number is below ``expected``
+       is sent as it is. The feed ends at once, and its marker carries that
+       sequence number although the strategy already has messages at and
+       above it, so markers and messages of the feed are out of order.
+   * - Mutant row at a repeated line
+     - Row F38 of the feed mutant table sits on a line whose text also
+       stands further down in ``gft_feed_decide_pipe.sv``, so the mutation
+       run finds it by its line number alone. An edit above it makes the
+       run fail with line gone until the number is brought up to date.
    * - Heartbeats while learning
      - A heartbeat that arrives while a feed learns its ``expected`` is
        judged against the old value and can open a gap that the first good
@@ -135,6 +232,88 @@ Features not built and weaknesses
        request. If the server ignores every try, the gap marker covers a
        message that a line delivered, where the plan's random-run target
        asks for markers only where neither line nor the server delivered.
+   * - Stale chains behind another feed's chain
+     - After ``DISABLE``, ``SET_EXPECTED`` or ``LEARN`` the feed's chains
+       that still wait in the output's command queues are freed only when
+       the output reaches them. Behind another feed's chain that the
+       strategy reads slowly they keep their cells in ``FEED_CELLS`` and
+       count against the quota, and when nothing of the feed was being read
+       ``COMMAND_PENDING`` also stays set until then, because the first of
+       them tells where the feed's stream stopped.
+   * - Session end queued before a host command
+     - A session-end marker of the feed that waits in the output queue when
+       ``DISABLE``, ``SET_EXPECTED`` or ``LEARN`` is applied still reaches
+       the strategy after the command. Only chains and gap markers are
+       dropped.
+   * - ``OUT_MESSAGE`` over a message cut short
+     - The register map does not say whether ``OUT_MESSAGE`` counts a
+       message whose packet's data ends inside it, which the strategy sees
+       as its first transfers closed by an empty transfer with
+       ``packet_bad``. An empty last message of a bad packet and the extra
+       transfer that ends a bad packet with no message open also look the
+       same on the stream, told apart only by ``seq``. The stress checks
+       accept a count between the two readings (test_stress_reset at 10G
+       saw 595 where its stream held 596 such groups).
+   * - ``packet_start`` on the extra cancel transfer
+     - The Message stream section gives ``packet_start`` to the closing
+       transfer of a message cut short when nothing of its packet was
+       delivered, but does not say it for the extra transfer that ends a bad
+       packet with no message open. The design sets it there too (seed 2031
+       of test_stress_25g: a copy with a bad FCS whose count field was hit
+       looked like a longer packet, was cut through with all its messages
+       below ``expected`` and ended in one empty transfer with
+       ``packet_start``, ``packet_end`` and ``packet_bad``). The stress
+       checks accept both.
+   * - A gap closed by a host command
+     - The register map does not say whether a gap that ``DISABLE``,
+       ``SET_EXPECTED`` or ``LEARN`` closes without a marker counts as
+       ``DECIDE_GAP_FILLED`` ("a gap closed without loss"). The design counts
+       it in neither ``DECIDE_GAP_FILLED`` nor ``DECIDE_GAP_LOST``
+       (``DECIDE_GAP_OPEN`` 37 with 36 filled or lost, test_stress_pressure
+       at 10G with seed 1062), and the stress checks accept that.
+   * - Timer resolution
+     - ``GAP_WAIT`` and ``REQUEST_WAIT`` are given in µs, and the
+       specification does not say that a wait counts ticks of the free
+       running microsecond, so that it can end up to one tick early. A
+       retry came 475 cycles after the try before it with a
+       ``REQUEST_WAIT`` of 12 ticks of 40 cycles (test_stress_reset at 10G).
+       The stress checks allow one tick less.
+   * - ``expected`` after a session end
+     - The specification does not say what ``expected`` is after a session
+       end, nor what ``ENABLE`` of an ended feed starts from, although a
+       new session of the exchange starts its own numbering. The feed
+       reads the session end's sequence number (test_end_state), which the
+       stress checks require.
+   * - Session end just after a loss on one line
+     - A session end declares the gap below it lost at once, without the
+       wait for the other line. When line A loses the last packets before
+       the end and line B carries them some cycles behind, their range gets
+       a gap marker and B's copies are freed as they arrive, although the
+       skew target asks for every packet lost on one line to be filled from
+       the other. The specification states both rules. A directed run at
+       25G outside the test suite showed it: feed 0 with [5, +2) and
+       [7, +2) lost on A, B 60 cycles behind and the session end at 9 on
+       both lines gave one gap marker for 5 to 8, and B's two copies and
+       its copy of the end were dropped as ``DECIDE_DISABLED``.
+   * - Checker coverage of the queues, bypass and flush
+     - ``gft_feed_decide_checker`` asserts the interlock, the record limits
+       and the queue room, but not that stage 1 took the entry that stage 3
+       wrote (only the decision-pipeline model checks that), and no bound
+       on ``COMMAND_PENDING``. The output checker leaves the flush count
+       and the resume point to the tests. The decision unit's tests of a
+       command in each phase of a delivery, of a command beside another
+       feed's chain read, of a reset during a flush and of a session end
+       during a flush run against the testbench's output model, which
+       delivers a chain whole. The output unit's own phases (the last
+       cell, a stale chain being dropped) are run only by the output unit's
+       test and the top-level command tests, and were checked here by
+       reading the RTL alone.
+   * - Store records with two feeds on separate lines
+     - The line-rate unit tests put one feed on both lines. Two feeds, one
+       a line, stored at the line rate while the output takes a command in
+       a cycle with a chance of 1, 0.5 and 0.2, passed without an
+       assertion, but the depth of four records a line still rests on the
+       wait budget and not on a proof.
    * - Session mismatch on a damaged packet
      - The session is compared at the header, before the packet's verdict.
        A copy whose session bytes were damaged on the line counts as a
