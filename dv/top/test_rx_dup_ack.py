@@ -93,6 +93,7 @@ async def hole_round(tb, wire, rx, counter, label, held=3, orders=False):
         await tb.cycles(60)
         placed.append(await simple_order(tb, 0, 0))
     last = await rx.arrived(handles[-1])
+    tb.cover(f"{held} segments past a hole")
     limit = 32 + held * (ACK_BOUND + 400) + 400
     await tb.until(lambda: counter.resent_at is not None or tb.cycle > last + limit, limit + 10,
                    f"{label}: three duplicate ACKs")
@@ -119,6 +120,11 @@ async def hole_round(tb, wire, rx, counter, label, held=3, orders=False):
     for frame in between:
         if frame.ack != hole:
             tb.error(f"{label}: order frame {frame} carries ACK {frame.ack:#x}, hole at {hole:#x}")
+    if orders and seen:
+        # the long order was on the wire when the first held segment arrived, so its duplicate ACK waited
+        long_order = placed[0].frame
+        if long_order is not None and handles[0]["cycle"] < long_order.end_cycle <= seen[0]:
+            tb.cover("duplicate ACKs behind orders")
     if orders:
         tb.peer.ack_policy = "every"
         tb.peer.send_ack(0)
@@ -147,6 +153,7 @@ async def owed_round(tb, wire, rx, label, count=17):
     handles = [rx.send(frame) for frame in frames[1:]]
     first = await rx.arrived(handles[0])
     last = await rx.arrived(handles[-1])
+    tb.cover(f"{count} segments past a hole")
     await tb.until(lambda: not stream["running"], 4 * ACK_BOUND, f"{label}: end of the order stream")
     await tb.quiesce()
     tb.reply_override = None
@@ -164,6 +171,11 @@ async def owed_round(tb, wire, rx, label, count=17):
         between = [f for f in wire.data(session, since=duplicates[0].start) if f.start < duplicates[-1].start]
         if between:
             tb.error(f"{label}: {len(between)} order frames went out among the duplicate ACKs after their bound")
+        if count > OWED_LIMIT and len(duplicates) == OWED_LIMIT:
+            tb.cover("the limit of 15 duplicate ACKs")
+        waited = [f for f in wire.data(session, since=first) if f.start < duplicates[0].start]
+        if waited:
+            tb.cover("duplicate ACKs behind orders")
     orders = [o for o in stream["orders"] if o.outcome == rm.COMMITTED]
     if not orders:
         tb.error(f"{label}: no order went out")

@@ -70,6 +70,7 @@ class Bench:
         self.rx = RxWatch(tb)
         self.words = PayloadWords(tb)
         self.counter = Rfc5681Peer(tb, self.wire, 0)
+        self.arrivals = []
         self.peer = tb.peer.sessions[0]
         self.session = tb.model.sessions[0]
 
@@ -116,6 +117,7 @@ class Bench:
                 await self.words.drain_packets(drains[number])
                 await tb.cycles(40)
             arrivals.append(await self.rx.arrived(self.rx.send(frame)))
+        self.arrivals = arrivals
         held = self.held_field(arrivals[0])
         await tb.until(lambda: self.counter.resent_at is not None or tb.cycle > arrivals[-1] + RESEND_LIMIT,
                        RESEND_LIMIT + 10, f"{label}: third duplicate ACK")
@@ -145,6 +147,16 @@ class Bench:
         fill = [f for f in self.wire.of(self.session, since=arrivals[-1]) if f.good and f.ack == end]
         if fill and fill[0].window != opening:
             tb.error(f"{label}: the ACK of the filled gap carries window {fill[0].window}, the buffer gives {opening}")
+
+        # drain while the hole was open, against the update threshold
+        if pure and self.counter.resent_at is not None and self.session.receive_scale == self.scale:
+            tb.cover(f"scale {self.scale}")
+            drained = self.words.taken(0) - taken
+            threshold = min(self.session.mss, self.rx_window // 2)
+            if 0 < drained < threshold:
+                tb.cover("drain below the threshold")
+            elif drained >= threshold:
+                tb.cover("drain past the threshold")
         return {"held_field": held, "duplicates": len(pure),
                 "frames_with_data": len([f for f in during_hole if f.payload]),
                 "drained_during_hole": self.words.taken(0) - taken, "fill_field": fill[0].window if fill else None,
@@ -190,6 +202,8 @@ async def test_rx_dup_ack_window_25g(dut):
     results["order on the wire"] = await bench.hole("order on the wire", (0, 1, 1))
     if await wait_done(tb, order) != rm.COMMITTED:
         tb.error(f"order on the wire ended {rm.outcome_name(order.outcome)}")
+    if order.frame is not None and order.start_take <= bench.arrivals[0] < order.frame.end_cycle:
+        tb.cover("order on the wire")
     await bench.drain_all()
 
     # an update due behind orders of another session when the hole opens
@@ -197,8 +211,16 @@ async def test_rx_dup_ack_window_25g(dut):
     tb.reply_override = {rm.ACCEPT, rm.BUSY, rm.QUOTA}
     stream = order_stream(tb, 1, 0, cycles=ACK_BOUND // 2)
     await tb.until(lambda: tb.tx_mac.current is not None, 200, "orders on the line")
+    drained_from = tb.cycle
+    taken = bench.words.taken(0)
     await bench.words.drain_packets(3)
+    due = bench.words.taken(0) - taken >= min(bench.session.mss, bench.rx_window // 2)
     results["update waiting"] = await bench.hole("update waiting", (0, 0, 0), update_waiting=True)
+    # no frame of the session between the drain and the hole, with orders of session 1 on the line
+    sent = [f for f in bench.wire.of(bench.session, since=drained_from) if f.start < bench.arrivals[0]]
+    others = [f for f in bench.wire.of(tb.model.sessions[1], since=drained_from) if f.start < bench.arrivals[0]]
+    if due and not sent and others:
+        tb.cover("waiting update")
     await tb.until(lambda: not stream["running"], 4 * ACK_BOUND, "end of the order stream")
     await tb.quiesce()
     tb.reply_override = None

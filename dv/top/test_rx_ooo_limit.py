@@ -84,6 +84,10 @@ async def test_rx_ooo_limit(dut):
         tb.error(f"the dropped segment's duplicate ACK went out {ninth_ack_delay} cycles after its arrival")
     if delivered(tb, 3) != bytes(sent[3][:SEGMENT]):
         tb.error("session 3 delivered data past its hole")
+    if drops == 1 and sum(duplicates[index] for index in HELD) == sum(HELD.values()):
+        tb.cover("held table full")
+    if drops == 1 and ninth_acks:
+        tb.cover("segment dropped")
 
     # session 0 fills its gap, which makes room, and the next segment of session 3 past its hole is held
     await rx.arrived(rx.send(frames[0][0]))
@@ -96,6 +100,8 @@ async def test_rx_ooo_limit(dut):
     drops = await tb.counter("tcp_rx_ooo_drop") - drops_before
     if drops != 1:
         tb.error(f"tcp_rx_ooo_drop counted {drops} after room was made, a segment was dropped again")
+    elif delivered(tb, 0) == bytes(sent[0]):
+        tb.cover("room after a fill")
 
     # the other gaps fill, and session 3 resends the dropped segment
     for index in (1, 2, 3):

@@ -16,8 +16,13 @@ def delivered(tb, index):
     return b"".join(d for u, d, _ in tb.payload_packets if u == index)
 
 
-async def timed_command(tb, op, index, label, refused=False):
-    """Write a session command and check that busy clears within the limit, with the refusal expected."""
+COMMANDS = (rm.CMD_ACTIVATE, rm.CMD_DRAIN, rm.CMD_FREEZE, rm.CMD_REMOVE, rm.CMD_SNAPSHOT)
+
+
+async def timed_command(tb, op, index, label, refused=False, done=None):
+    """Write a session command and check that busy clears within the limit, with the refusal expected.
+
+    A command that completes within the limit as expected is added to done."""
     await tb.write(rm.SESSION_CMD, op | index << 8)
     written = tb.cycle
     while True:
@@ -31,6 +36,8 @@ async def timed_command(tb, op, index, label, refused=False):
             break
     if bool(status & 2) != refused:
         tb.error(f"{label}: command {'not ' if refused else ''}refused (SESSION_CMD_STATUS {status:#x})")
+    elif done is not None and asked <= written + COMMAND_LIMIT:
+        done.add(op)
     return tb.cycle - written
 
 
@@ -65,36 +72,38 @@ async def test_rx_remove_background(dut):
     tb.model.sessions[5].state = rm.STATE_DRAINED
     times["remove 5"] = await timed_command(tb, rm.CMD_REMOVE, 5, "remove of session 5")
     await expect_state(tb, 5, rm.STATE_DRAINED, "remove waiting on payload")
+    waiting = set()
 
     # commands for other sessions complete meanwhile
-    times["snapshot 1"] = await timed_command(tb, rm.CMD_SNAPSHOT, 1, "snapshot of session 1")
+    times["snapshot 1"] = await timed_command(tb, rm.CMD_SNAPSHOT, 1, "snapshot of session 1", done=waiting)
     snap_session = await tb.read(rm.SNAP_SESSION)
     if snap_session & 0x1F != 1:
         tb.error(f"SNAP_SESSION {snap_session} after a snapshot of session 1")
     fresh = Session(7, rto=2_000_000, quota=64)
     for address, value in fresh.staging():
         await tb.write(address, value)
-    times["activate 7"] = await timed_command(tb, rm.CMD_ACTIVATE, 7, "activation of session 7")
+    times["activate 7"] = await timed_command(tb, rm.CMD_ACTIVATE, 7, "activation of session 7", done=waiting)
     await expect_state(tb, 7, rm.STATE_ACTIVE, "activation during a waiting remove")
     fresh.state = rm.STATE_ACTIVE
     tb.model.sessions[7] = fresh
     tb.peer.attach(fresh)
-    times["freeze 6"] = await timed_command(tb, rm.CMD_FREEZE, 6, "freeze of session 6")
+    times["freeze 6"] = await timed_command(tb, rm.CMD_FREEZE, 6, "freeze of session 6", done=waiting)
     await expect_state(tb, 6, rm.STATE_FROZEN, "freeze during a waiting remove")
     tb.model.sessions[6].state = rm.STATE_FROZEN
-    times["remove 6"] = await timed_command(tb, rm.CMD_REMOVE, 6, "remove of session 6")
+    times["remove 6"] = await timed_command(tb, rm.CMD_REMOVE, 6, "remove of session 6", done=waiting)
     await expect_state(tb, 6, rm.STATE_FROZEN, "second remove waiting on payload")
-    times["drain 2"] = await timed_command(tb, rm.CMD_DRAIN, 2, "drain of session 2")
+    times["drain 2"] = await timed_command(tb, rm.CMD_DRAIN, 2, "drain of session 2", done=waiting)
     await tb.poll(rm.session_state(2), 7, rm.STATE_DRAINED, limit=3000)
     tb.model.sessions[2].state = rm.STATE_DRAINED
 
     # the waiting session refuses activate and drain, takes a second remove, and freezes
     times["activate 5"] = await timed_command(tb, rm.CMD_ACTIVATE, 5, "activate of a removing session",
-                                              refused=True)
-    times["drain 5 again"] = await timed_command(tb, rm.CMD_DRAIN, 5, "drain of a removing session", refused=True)
-    times["remove 5 again"] = await timed_command(tb, rm.CMD_REMOVE, 5, "second remove of session 5")
+                                              refused=True, done=waiting)
+    times["drain 5 again"] = await timed_command(tb, rm.CMD_DRAIN, 5, "drain of a removing session", refused=True,
+                                                 done=waiting)
+    times["remove 5 again"] = await timed_command(tb, rm.CMD_REMOVE, 5, "second remove of session 5", done=waiting)
     await expect_state(tb, 5, rm.STATE_DRAINED, "second remove")
-    times["freeze 5"] = await timed_command(tb, rm.CMD_FREEZE, 5, "freeze of a removing session")
+    times["freeze 5"] = await timed_command(tb, rm.CMD_FREEZE, 5, "freeze of a removing session", done=waiting)
     await expect_state(tb, 5, rm.STATE_FROZEN, "freeze of a removing DRAINED session")
     tb.model.sessions[5].state = rm.STATE_FROZEN
 
@@ -105,10 +114,17 @@ async def test_rx_remove_background(dut):
     order = await simple_order(tb, 7, 0)
     await wait_done(tb, order)
     await tb.cycles(600)
+    still_waiting = 0
     for index in (5, 6):
         current, _ = await state(tb, index)
         if current == rm.STATE_FREE:
             tb.error(f"session {index} became FREE with its payload still queued")
+        else:
+            still_waiting += 1
+    if still_waiting == 2:
+        tb.cover("two removes waiting at once")
+        if waiting >= set(COMMANDS):
+            tb.cover("every command during the wait")
 
     # the strategy takes the payload, and both removes finish
     tb.payload_ready = 1.0

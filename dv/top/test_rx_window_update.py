@@ -118,7 +118,11 @@ async def scenario(tb, wire, rx, words, index):
     since = tb.cycle
     await send(tb, rx, index, [min(threshold + 100, 1460)], 1)
     await words.drain_packets(1)
+    earlier = [f for f in wire.of(edges.session) if f.good and f.end < since]
     results["first"] = await expect_update(tb, edges, since, f"session {index}, first frame")
+    if results["first"] is not None and not earlier:
+        tb.cover("first-frame reference")
+    judged = [results["first"]]
 
     # an order frame moves the reference too, so taking less than the threshold after it sends nothing
     await send(tb, rx, index, [most, most], 2)
@@ -139,6 +143,10 @@ async def scenario(tb, wire, rx, words, index):
     since = tb.cycle
     await words.drain_packets(1)
     results["after order"] = await expect_update(tb, edges, since, f"session {index}, after the order")
+    last = [f for f in wire.of(edges.session) if f.good and f.end < since]
+    if results["after order"] is not None and last and last[-1].end == order.frame.end_cycle and last[-1].payload:
+        tb.cover("order frame as reference")
+    judged.append(results["after order"])
 
     # data arriving after the last sent frame does not lower the reference
     await send(tb, rx, index, [most, some], 4)
@@ -151,6 +159,9 @@ async def scenario(tb, wire, rx, words, index):
     since = tb.cycle
     await words.drain_packets(1)
     results["after arrival"] = await expect_update(tb, edges, since, f"session {index}, after a new arrival")
+    judged.append(results["after arrival"])
+    if edges.session.receive_scale == 4:
+        tb.cover("receive scale 4", len([update for update in judged if update is not None]))
 
     # what is left to take stays under the threshold, and the update settled the delayed ACK too
     quiet_from = tb.cycle
@@ -182,7 +193,10 @@ async def cut_frame(tb, rx, words, edges, most, some, label):
     await tb.cycles(100)
     since = tb.cycle
     await words.drain_packets(1)
-    return await expect_update(tb, edges, since, label)
+    update = await expect_update(tb, edges, since, label)
+    if update is not None and order.frame.status == "aborted":
+        tb.cover("cut frame")
+    return update
 
 
 @cocotb.test()

@@ -5,7 +5,7 @@ import cocotb
 from env import regmap as rm
 from env.tb import Testbench
 from scenarios.link import counter_address
-from scenarios.lock import WINDOW, compare, run_model, slip_headers
+from scenarios.lock import LOCK, LOSS, WINDOW, LockModel, compare, header_valid, run_model, slip_headers
 from scenarios.wire import RxWatch
 
 SHIFT = 5
@@ -29,6 +29,45 @@ def patterns(window_done):
     faults += [None] * 64                                   # lock
     faults += [None] * 200 + ["sync"] + [None] * 100        # one invalid header with lock
     return faults
+
+
+def cover_headers(tb):
+    """Run the lock model over every header from the first slip and count the cases it met."""
+    first = slip_headers(tb)[0]
+    model = LockModel()
+    model.index = first + 1
+    model.after_slip()
+    windows = []
+    invalid = set()
+    for _, sync in tb.rx_block_log[first + 1:]:
+        untested, lock, run, position = model.untested, model.lock, model.run, model.window
+        valid = header_valid(sync)
+        model.push(sync)
+        if untested:
+            if not valid:
+                tb.cover("untested headers")
+        elif not lock:
+            if not valid:
+                tb.cover("slip at once without lock")
+                if run == LOCK - 1:
+                    tb.cover("63 valid headers")
+            elif model.lock:
+                tb.cover("64 valid headers")
+        elif not model.lock:
+            windows.append(None)
+            invalid = set()
+        else:
+            if not valid:
+                invalid.add(position)
+            if model.window == 0:
+                windows.append(invalid)
+                invalid = set()
+
+    # 15 invalid headers closing one window and 15 opening the next, with lock held
+    for ending, opening in zip(windows, windows[1:]):
+        if ending and opening and len(ending) == len(opening) == LOSS - 1 and WINDOW - 1 in ending \
+                and 0 in opening:
+            tb.cover("window boundary")
 
 
 async def wait_faults(tb, limit=20000):
@@ -77,8 +116,11 @@ async def run(dut, speed_25g):
     tb.rx_faults = patterns(state.window)
     await wait_faults(tb)
     await tb.cycles(200)
+    errors = len(tb.errors)
     model = compare(tb, "patterns")
     status = await tb.read(rm.STATUS)
+    if model is not None and len(tb.errors) == errors and bool(status & rm.BLOCK_LOCK) == model.lock:
+        cover_headers(tb)
     lost = await tb.counter("pcs_lock_lost") - lost_before
     errored = await tb.counter("pcs_errored_block") - errored_before
     if model is not None:

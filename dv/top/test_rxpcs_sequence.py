@@ -38,6 +38,24 @@ def expected_counts(kinds):
     return illegal, malformed
 
 
+def cover_kinds(tb, kinds):
+    """Count the rows of the state table and the block pairs that the line went through."""
+    state = "C"
+    rows = set()
+    for index, kind in enumerate(kinds):
+        following = kinds[index + 1] if index + 1 < len(kinds) else "C"
+        rows.add(state)
+        if kind == "T" and following[0] in ("D", "E", "T"):
+            tb.cover(f"T followed by {following[0]}")
+        if kind == "E":
+            tb.cover("well-formed E block")
+        if kind == "Em":
+            tb.cover("malformed E block")
+        state = next_state(state, kind[0], following[0])
+    if rows >= {"C", "D", "T", "E"}:
+        tb.cover("every state-table row but INIT")
+
+
 class Line:
     """Columns for the receive line, each with its block type."""
 
@@ -145,6 +163,8 @@ async def run(dut, speed_25g):
     for counter, value in expected.items():
         if deltas[counter] != value:
             tb.error(f"{counter} counted {deltas[counter]}, expected {value}")
+    if all(deltas[counter] == expected[counter] for counter in ("pcs_illegal_sequence", "pcs_errored_block")):
+        cover_kinds(tb, line.kinds)
     for number in range(35, 40):
         value = await tb.read(COUNT_HIGH_BASE + 4 * (number - 32))
         if value:
