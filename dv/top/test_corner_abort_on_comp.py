@@ -7,6 +7,21 @@ from env.model import Template
 from env.tb import check_error_block, wait_done, wait_reply, wait_start
 from scenarios.corner import bench_setup, check_quiet_state, each_speed, load_of
 
+# 10G strobe phases whose bench saw its own order frames
+PHASES_SEEN = set()
+
+
+def cover_phases(tb, phases, name):
+    if not tb.speed_25g and tb.cover_hits["order frame 10G"]:
+        PHASES_SEEN.add(tb.tx_phase)
+        if PHASES_SEEN >= set(phases):
+            tb.cover(name)
+
+
+# (cycles between the two loads, abort cycle after the first) seen at 10G
+GAP_CYCLES = {(2, 0), (2, 1), (3, 0), (3, 1), (3, 2)}
+GAP_CYCLES_SEEN = set()
+
 
 def templates():
     body = bytes((9 * i + 4) & 0xFF for i in range(512))
@@ -60,6 +75,7 @@ async def aborted_order(tb, template_index, block, shift, late_with_abort):
         else:
             tb.late(order, held_back, tb.rng.getrandbits(64), at=tb.cycle + 1)
     order.target_block = target
+    order.gap_cycle = (latest - earliest + 1, abort_at - earliest)
     return order
 
 
@@ -92,6 +108,11 @@ async def bench(dut, speed_25g, phase, label):
                     tb.error(f"template {template_index}: error block is block {seen}, expected "
                              f"{order.target_block}")
                 on_comp += int(shift == 0)
+                if not speed_25g and seen == order.target_block and order.outcome == rm.ABORTED:
+                    complete = GAP_CYCLES_SEEN >= GAP_CYCLES
+                    GAP_CYCLES_SEEN.add(order.gap_cycle)
+                    if not complete and GAP_CYCLES_SEEN >= GAP_CYCLES:
+                        tb.cover("abort in every cycle of a take gap")
                 await tb.cycles(60)
                 if tb.peer.sessions[0].data_frames != frames_before:
                     tb.error(f"template {template_index}: the peer accepted a frame of an aborted order")
@@ -110,6 +131,7 @@ async def bench(dut, speed_25g, phase, label):
     if strays:
         tb.error(f"stray_command counted {strays}, no command was stray")
     tb.record(aborts_on_comp_block=on_comp)
+    cover_phases(tb, (0, 1, 2, 3, 4), "all five 10G phases")
     tb.check_streams()
     tb.finish(tshark=True)
 

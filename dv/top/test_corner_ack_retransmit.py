@@ -8,6 +8,17 @@ from env.tb import wait_done, wait_reply
 from scenarios.corner import bench_setup, check_quiet_state, each_speed
 from scenarios.wire import RxWatch, WireLog
 
+# 10G strobe phases whose bench saw its own order frames
+PHASES_SEEN = set()
+
+
+def cover_phases(tb, phases, name):
+    if not tb.speed_25g and tb.cover_hits["order frame 10G"]:
+        PHASES_SEEN.add(tb.tx_phase)
+        if PHASES_SEEN >= set(phases):
+            tb.cover(name)
+
+
 TICK_PERIOD = 256
 FILLER_ORDERS = 127  # 4 cells each, so 4 of the 512 cells stay free
 SENDER, FILLER, REUSER = 0, 1, 2
@@ -94,6 +105,7 @@ async def variant(tb, wire, rx, delay):
     await tb.until(lambda: reused.frame is not None, 3000, "order on the freed cells")
     tb.peer.send_ack(REUSER)
     await tb.poll(rm.POOL_FREE, 0x3FF, 4, limit=3000)
+    tb.cover(f"ACK {'before' if arrived < end_load else 'after'} the retransmission ends")
     record = {"delay": delay, "retransmission_start": frame.start_cycle, "terminate_load": end_load,
               "ack_arrived": arrived, "cells_reused_at": reused.arm_cycle}
     tb.log.info("ACK during retransmission: %s", record)
@@ -131,6 +143,7 @@ async def bench(dut, speed_25g, phase, label):
     await check_quiet_state(tb, SENDER, label)
     if tb.model.pool_free != 512:
         tb.error(f"model pool {tb.model.pool_free} at the end, expected 512")
+    cover_phases(tb, (1, 4), "two 10G phases")
     tb.check_streams()
     tb.finish()
 

@@ -7,6 +7,17 @@ from env.model import Template
 from env.tb import wait_done, wait_reply, wait_start
 from scenarios.corner import bench_setup, check_quiet_state, each_speed, load_of, pattern_position
 
+# 10G strobe phases whose bench saw its own order frames
+PHASES_SEEN = set()
+
+
+def cover_phases(tb, phases, name):
+    if not tb.speed_25g and tb.cover_hits["order frame 10G"]:
+        PHASES_SEEN.add(tb.tx_phase)
+        if PHASES_SEEN >= set(phases):
+            tb.cover(name)
+
+
 GAPS = (0, 1, 2, 3, 4)
 DELAYS_10G = (0, 1, 2, 3, 4)
 
@@ -82,10 +93,14 @@ async def bench(dut, speed_25g, phase, label):
             if len(seen) != 5:
                 tb.error(f"{label}: abort {where}, arm {gap} cycles later, met {len(seen)} positions of the "
                          f"request pattern ({sorted(seen)}), expected all five")
+        cases = {(where, gap) for where in ("wire", "waiting") for gap in GAPS}
+        if set(positions) == cases and all(len(seen) == 5 for seen in positions.values()):
+            tb.cover("every position of the pattern for the abort")
     for entry in refused:
         tb.log.info("arm refused BUSY after an abort: %s", entry)
     await tb.cycles(1500)
     await check_quiet_state(tb, 0, label)
+    cover_phases(tb, (0, 2), "two 10G phases")
     tb.check_streams()
     tb.finish()
 

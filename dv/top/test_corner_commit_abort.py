@@ -7,6 +7,17 @@ from env.model import Template
 from env.tb import check_error_block, wait_done, wait_reply
 from scenarios.corner import bench_setup, check_quiet_state, each_speed
 
+# 10G strobe phases whose bench saw its own order frames
+PHASES_SEEN = set()
+
+
+def cover_phases(tb, phases, name):
+    if not tb.speed_25g and tb.cover_hits["order frame 10G"]:
+        PHASES_SEEN.add(tb.tx_phase)
+        if PHASES_SEEN >= set(phases):
+            tb.cover(name)
+
+
 
 def templates():
     body = bytes((13 * i + 7) & 0xFF for i in range(160))
@@ -90,6 +101,7 @@ async def bench(dut, speed_25g, phase, label):
         tb.error(f"stray_command counted {counted} for {pairs} stray commit and abort pairs")
     await check_quiet_state(tb, 0, label)
     tb.record(outcomes=counts, stray_pairs=pairs, stray_command=counted)
+    cover_phases(tb, (0, 1, 3), "three 10G phases")
     tb.check_streams()
     tb.finish(tshark=True)
 

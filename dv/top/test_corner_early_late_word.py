@@ -7,6 +7,17 @@ from env.model import Template
 from env.tb import wait_done, wait_reply
 from scenarios.corner import bench_setup, check_quiet_state, each_speed
 
+# 10G strobe phases whose bench saw its own order frames
+PHASES_SEEN = set()
+
+
+def cover_phases(tb, phases, name):
+    if not tb.speed_25g and tb.cover_hits["order frame 10G"]:
+        PHASES_SEEN.add(tb.tx_phase)
+        if PHASES_SEEN >= set(phases):
+            tb.cover(name)
+
+
 
 def templates():
     body = bytes((11 * i + 3) & 0xFF for i in range(512))
@@ -46,12 +57,15 @@ async def bench(dut, speed_25g, phase, label):
         if await wait_done(tb, order) != rm.COMMITTED:
             tb.error(f"template {template_index} after a {before} order, early word at t+{early}: "
                      f"{rm.outcome_name(order.outcome)}")
+        elif fields in (1, 4):
+            tb.cover(f"early word with {'one late field' if fields == 1 else 'four late fields'}")
         await tb.quiesce()
     await tb.cycles(1500)
     counted = await tb.counter("late_duplicate") + await tb.counter("stray_command") - ignored_before
     if counted != ignored:
         tb.error(f"late_duplicate and stray_command counted {counted} ignored words, {ignored} sent")
     await check_quiet_state(tb, 0, label)
+    cover_phases(tb, (1, 3), "two 10G phases")
     tb.check_streams()
     tb.finish()
 

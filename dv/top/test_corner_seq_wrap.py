@@ -8,6 +8,17 @@ from env.tb import wait_done, wait_reply
 from scenarios.corner import bench_setup, each_speed
 from scenarios.wire import RxWatch, WireLog
 
+# 10G strobe phases whose bench saw its own order frames
+PHASES_SEEN = set()
+
+
+def cover_phases(tb, phases, name):
+    if not tb.speed_25g and tb.cover_hits["order frame 10G"]:
+        PHASES_SEEN.add(tb.tx_phase)
+        if PHASES_SEEN >= set(phases):
+            tb.cover(name)
+
+
 TICK_PERIOD = 256
 WINDOW = 1600
 LENGTH = 200
@@ -170,6 +181,7 @@ async def bench(dut, speed_25g, phase, label):
     if free != 512:
         tb.error(f"POOL_FREE {free} at the end, expected 512")
     tb.record(**figures)
+    cover_phases(tb, (1, 3), "two 10G phases")
     tb.check_streams()
     tb.finish()
 

@@ -7,6 +7,17 @@ from env.model import Template
 from env.tb import check_error_block, wait_done, wait_reply
 from scenarios.corner import bench_setup, check_quiet_state, each_speed, load_of, strobe
 
+# 10G strobe phases whose bench saw its own order frames
+PHASES_SEEN = set()
+
+
+def cover_phases(tb, phases, name):
+    if not tb.speed_25g and tb.cover_hits["order frame 10G"]:
+        PHASES_SEEN.add(tb.tx_phase)
+        if PHASES_SEEN >= set(phases):
+            tb.cover(name)
+
+
 # A word in the cycle before its block's load makes it; offsets are counted from that cycle. At 10G
 # offsets 2 and 3 put a missing word in the cycles without a strobe after that load.
 OFFSETS = (-4, -3, -2, -1, 0, 1, 2, 3)
@@ -50,6 +61,8 @@ async def probe(tb, template_index, field, offset, tally):
     gap = not strobe(tb, word_at)
     key = f"{'gap' if gap else 'strobe'}_{rm.outcome_name(outcome)}"
     tally[key] = tally.get(key, 0) + 1
+    if not tb.speed_25g:
+        tb.cover(f"late word in a cycle {'without' if gap else 'with'} a strobe")
     if outcome != expected:
         tb.error(f"template {template_index} field {field}: word {offset:+d} from its deadline "
                  f"({'no strobe' if gap else 'strobe'} in that cycle) gave {rm.outcome_name(outcome)}")
@@ -76,6 +89,7 @@ async def bench(dut, speed_25g, phase, label):
     tb.log.info("late words by cycle kind and outcome: %s", tally)
     if not speed_25g and not (tally.get("gap_COMMITTED") and tally.get("gap_LATE_MISS")):
         tb.error(f"no word in a cycle without a strobe both made and missed its block: {tally}")
+    cover_phases(tb, (0, 1, 2, 3, 4), "all five 10G phases")
     tb.check_streams()
     tb.finish(tshark=True)
 
