@@ -109,6 +109,8 @@ async def bench(dut, speed_25g, phase, label):
                 f"request pattern ({positions}), expected all five")
         failures.append(text)
         tb.error(text)
+    elif not speed_25g:
+        tb.cover("every position of the pattern at 10G")
     for text in failures:
         dut._log.error("%s", text)
     await tb.cycles(600)

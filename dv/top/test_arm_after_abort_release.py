@@ -94,6 +94,8 @@ def check_positions(tb, positions):
         if len(seen) != 5:
             tb.error(f"{key}: the abort met {len(seen)} positions of the request pattern ({sorted(seen)}), "
                      f"expected all five")
+    if positions and all(len(seen) == 5 for seen in positions.values()):
+        tb.cover("every position of the pattern at 10G")
 
 
 async def quota_case(tb, results, gaps=GAPS, offsets=(None,)):

@@ -137,6 +137,8 @@ async def case(tb, watch, ending, gap, follower, summary):
     summary["blocks_later"][late_by] = summary["blocks_later"].get(late_by, 0) + 1
     if late_by > 0:
         tb.error(f"{label}: start block {start_block} (take {start_take}), the earliest allowed is {earliest}")
+    elif gap_ok(error_block, start_block, lane) and aborted.frame.status == "aborted":
+        tb.cover("start right after an error block")
     if at_once and order.frame.start_block != start_block:
         tb.error(f"{label}: the peer took the follower from block {order.frame.start_block}, "
                  f"its first start block is {start_block}")
@@ -166,10 +168,13 @@ async def host_case(tb, watch, delay, summary, committed=False):
     await tb.until(lambda: aborted.frame is not None, 2000, f"{label}: end of the first frame")
     error_block = aborted.frame.end_block
     terminate_lane = watch.terminate_lanes.get(error_block, 7)
+    delivered = False
     try:
         await tb.until(lambda: len(tb.peer.host_frames) > before, ARRIVAL_LIMIT, f"{label}: host frame at the peer")
         if raw(tb.peer.host_frames[before]) != host:
             tb.error(f"{label}: the peer got another frame")
+        else:
+            delivered = True
     except AssertionError as failure:
         tb.error(f"{failure} (host frames are not sent again)")
         summary["host_frames_lost"] += 1
@@ -185,6 +190,8 @@ async def host_case(tb, watch, delay, summary, committed=False):
         # a non-order frame starts in the earliest lane the gap rule allows
         tb.error(f"{label}: start in lane 4 of block {start_block - error_block} after the frame's last block, "
                  f"where lane 0 is allowed")
+    elif delivered and aborted.frame.status == ("good" if committed else "aborted"):
+        tb.cover(f"host frame after {'a terminate' if committed else 'an error block'}")
     ending = f"terminate in lane {terminate_lane}" if committed else "error block"
     key = f"{ending}, start block +{start_block - error_block} lane {lane}"
     summary["host_starts"][key] = summary["host_starts"].get(key, 0) + 1
@@ -228,6 +235,8 @@ async def bench(dut, speed_25g, phase, benches, host=False):
     if replaced:
         tb.error(f"the far-end receiver replaced {replaced} blocks with error characters "
                  f"({dict(tb.tx_receiver.replaced)})")
+    if not speed_25g and tb.cover_hits["order frame 10G"]:
+        tb.cover(f"10G phase {phase}")
     summary["blocks_later"] = {str(key): value for key, value in sorted(summary["blocks_later"].items())}
     tb.record(**summary)
     tb.finish(tshark=True)
