@@ -78,6 +78,7 @@ async def expect_status(tb, wanted, mask, label):
     seen = (await tb.read(rm.STATUS)) & mask
     if seen != wanted:
         tb.error(f"{label}: STATUS {seen:#x} under mask {mask:#x}, expected {wanted:#x}")
+    return seen == wanted
 
 
 async def refused_arm(tb, label):
@@ -126,7 +127,8 @@ async def run(dut, speed_25g, full_clear=False):
     await tb.until(lambda: tb.cycle > locked + MARGIN, MARGIN + 10, "window start")
     await invalid_headers(tb, limit - 1)
     await tb.cycles(100)
-    await expect_status(tb, 0, rm.HI_BER | rm.LOCAL_FAULT, f"{limit - 1} invalid headers in a window")
+    if await expect_status(tb, 0, rm.HI_BER | rm.LOCAL_FAULT, f"{limit - 1} invalid headers in a window"):
+        tb.cover("BER count at the limit minus one")
     results["first_window_end"] = locked + window
 
     # the limit while an order is on the wire: at 25G in the first window, because the full 2 ms window
@@ -140,12 +142,15 @@ async def run(dut, speed_25g, full_clear=False):
 
     declared = await cut_order(tb, "high BER", deciding_header)
     await tb.cycles(REACTION)
-    await expect_status(tb, rm.HI_BER | rm.LOCAL_FAULT | rm.BLOCK_LOCK,
-                        rm.HI_BER | rm.LOCAL_FAULT | rm.BLOCK_LOCK | rm.REMOTE_FAULT | RX_LOCAL_FAULT, "after the limit")
+    raised = await expect_status(tb, rm.HI_BER | rm.LOCAL_FAULT | rm.BLOCK_LOCK,
+                                 rm.HI_BER | rm.LOCAL_FAULT | rm.BLOCK_LOCK | rm.REMOTE_FAULT | RX_LOCAL_FAULT,
+                                 "after the limit")
     await refused_arm(tb, "high BER")
     deltas = await counter_deltas(tb, before)
     if deltas != {"pcs_hi_ber": 1, "pcs_lock_lost": 0}:
         tb.error(f"counters {deltas} after the limit, expected one high BER and no loss of lock")
+    elif raised:
+        tb.cover("BER count at the limit")
     results["declared"] = declared
     await tb.cycles(REACTION)
     first_sets = watch.fault_sets("remote", since=declared)
@@ -172,13 +177,15 @@ async def run(dut, speed_25g, full_clear=False):
                             "after the end of the window that declared high BER")
         results["during"] = await blocks_during_hi_ber(tb)
         await tb.until(lambda: tb.cycle > clear + REACTION, 2 * window, "end of the clean window")
-        await expect_status(tb, 0, rm.HI_BER | rm.LOCAL_FAULT, "after a clean window")
+        cleared = await expect_status(tb, 0, rm.HI_BER | rm.LOCAL_FAULT, "after a clean window")
         sets = watch.fault_sets("remote", since=declared)
         if not sets or sets[-1] < clear - MARGIN:
             tb.error(f"remote fault sets stopped in cycle {sets[-1] if sets else None}, high BER clears in cycle {clear}")
         elif sets[-1] > clear + REACTION:
             tb.error(f"remote fault sets went on to cycle {sets[-1]}, high BER fell in STATUS in cycle {clear} "
                      f"(limit {REACTION} cycles)")
+        elif cleared and not speed_25g:
+            tb.cover("high BER clear at 10G")
         results["last_remote_set_after_clear"] = sets[-1] - clear if sets else None
     tb.model.link_fault = False
     order = await simple_order(tb, 0, 1)

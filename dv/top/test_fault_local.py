@@ -84,6 +84,8 @@ async def count_windows(tb, watch, label):
     seen = await status(tb)
     if seen:
         tb.error(f"{label}: STATUS fault bits {seen:#x} before the fourth set inside a window")
+    else:
+        tb.cover("window edge at column 128")
     deciding = await block_cycle(tb, marks["inside"])
     changed = await column_status_cycle(tb, marks["inside"])
     await tb.until(lambda: tb.cycle > changed + REACTION + 1, 100, f"{label}: reaction time")
@@ -91,6 +93,9 @@ async def count_windows(tb, watch, label):
     if seen != rm.LOCAL_FAULT | RX_LOCAL_FAULT:
         tb.error(f"{label}: STATUS fault bits {seen:#x} after the fourth set at column 127, expected "
                  f"{rm.LOCAL_FAULT | RX_LOCAL_FAULT:#x}")
+    else:
+        tb.cover("window edge at column 127")
+        tb.cover("ordered set in lane 4")
     first_set = watch.fault_sets("remote", since=deciding - 160)
     if first_set and first_set[0] < deciding:
         tb.error(f"{label}: remote fault sets sent from cycle {first_set[0]}, before the deciding column in "
@@ -133,6 +138,8 @@ async def local_fault(tb, watch, label, rise):
     seen = await status(tb)
     if seen != rm.LOCAL_FAULT | RX_LOCAL_FAULT:
         tb.error(f"{label}: STATUS fault bits {seen:#x} during the fault")
+    else:
+        tb.cover("ordered set in lane 0")
     irq = await tb.read(rm.IRQ_STATUS)
     if not irq & 2:
         tb.error(f"{label}: IRQ_STATUS {irq:#x} lacks the fault change")
@@ -171,6 +178,8 @@ async def local_fault(tb, watch, label, rise):
         if not low <= fall <= high:
             tb.error(f"{label}: last remote fault set {fall} cycles after the deciding block of the clear, "
                      f"the first came {rise} cycles after the deciding block of the rise")
+        else:
+            tb.cover("time of the clear")
     seen = await status(tb)
     if seen:
         tb.error(f"{label}: STATUS fault bits {seen:#x} after the fault cleared")
@@ -212,12 +221,15 @@ async def remote_then_local(tb, watch, label):
               ("remote again", "remote_again", rm.REMOTE_FAULT, "idle")]
     ends = {"remote": "local", "local": "remote_again", "remote_again": "remote_last"}
     tb.model.link_fault = True
+    replaced = []
     for name, mark, bits, answer in phases:
         changed = await column_status_cycle(tb, marks[mark])
         await tb.until(lambda: tb.cycle > changed + REACTION + 1, 100, f"{label}: reaction time")
         seen = await status(tb)
         if seen != bits:
             tb.error(f"{label}: STATUS fault bits {seen:#x} in the {name} phase, expected {bits:#x}")
+        elif name != "remote":
+            replaced.append(name)
         refused = tb.arm(0, 1)
         await tb.until(lambda: refused.reply is not None, 50, "reply")
         if refused.reply != rm.LINK_FAULT:
@@ -232,6 +244,8 @@ async def remote_then_local(tb, watch, label):
     if deltas["pcs_rx_local_fault"] != 1:
         tb.error(f"{label}: pcs_rx_local_fault counted {deltas['pcs_rx_local_fault']} for a local fault that "
                  "replaced a remote one")
+    elif replaced == ["local", "remote again"]:
+        tb.cover("each fault replacing the other")
     return {}
 
 
@@ -245,18 +259,21 @@ async def lost_lock(tb, label):
     marks = await enqueue(tb, pattern)
     await block_cycle(tb, marks["declare"] + 100)
     seen = await status(tb)
-    if seen != rm.LOCAL_FAULT | RX_LOCAL_FAULT:
+    declared = seen == rm.LOCAL_FAULT | RX_LOCAL_FAULT
+    if not declared:
         tb.error(f"{label}: STATUS fault bits {seen:#x} after four local fault sets")
     tb.model.link_fault = True
     tb.rx_inject("sync", 40)
     await tb.poll(rm.STATUS, rm.BLOCK_LOCK, 0, limit=2000)
     await tb.poll(rm.STATUS, rm.BLOCK_LOCK | rm.HI_BER, rm.BLOCK_LOCK, limit=4000)
     relocked = tb.cycle
+    reached = declared and bool(tb.rx_columns)
     if not tb.rx_columns:
         tb.error(f"{label}: the sparse local fault sets ended before lock came back, so the case was not reached")
     for _ in range(3):
         seen = await status(tb)
         if seen:
+            reached = False
             tb.error(f"{label}: STATUS fault bits {seen:#x} after lock came back, with local fault sets every "
                      f"82 columns only")
             break
@@ -267,6 +284,8 @@ async def lost_lock(tb, label):
     deltas = await counter_deltas(tb, before)
     if deltas != {"pcs_rx_local_fault": 1, "pcs_lock_lost": 1}:
         tb.error(f"{label}: counters {deltas}, expected one received local fault and one loss of lock")
+    elif reached:
+        tb.cover("loss of lock")
     tb.rx_follow_slip = True
     return {"relocked": relocked}
 
