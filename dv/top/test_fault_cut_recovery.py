@@ -69,7 +69,8 @@ async def run(dut, speed_25g):
             tb.error(f"earlier order ended {rm.outcome_name(order.outcome)}")
         await tb.until(lambda: order.frame is not None, 2000, "earlier message on the wire")
         earlier.append(order)
-    if session.snd_una == session.snd_nxt:
+    outstanding = session.snd_una != session.snd_nxt
+    if not outstanding:
         tb.error("the earlier messages were acknowledged, the case needs them outstanding")
 
     # A committed order cut by a fault goes again as soon as the link is back, ahead of the RTO.
@@ -87,16 +88,24 @@ async def run(dut, speed_25g):
                      f"(limit {resend_limit(tb)})")
         if sent[0].start < last_fault:
             tb.error(f"the cut message went out in cycle {sent[0].start}, during the fault")
+        elif (outstanding and resend_delay <= resend_limit(tb) and committed.outcome == rm.COMMITTED
+              and committed.frame.status == "aborted"):
+            tb.cover("committed cut behind unacknowledged data")
 
     # An uncommitted order cut by a fault sends nothing again.
-    _, _, fell = await cut_order(tb, "uncommitted order", committed=False)
+    outstanding = session.snd_una != session.snd_nxt
+    undecided, _, fell = await cut_order(tb, "uncommitted order", committed=False)
     await tb.until(lambda: tb.cycle > fell + resend_limit(tb) + 2000, resend_limit(tb) + 3000,
                    "time for a retransmission")
 
+    once = True
     for order in earlier + [committed]:
         count = len(copies(wire, session, order.seq))
         if count != 1:
+            once = False
             tb.error(f"message at sequence {order.seq:#x} reached the peer {count} times")
+    if once and outstanding and undecided.outcome == rm.OUT_LINK_FAULT and undecided.frame.status == "aborted":
+        tb.cover("undecided cut with data outstanding")
 
     # The peer acknowledges everything and the pool empties.
     tb.peer.ack_policy = "every"

@@ -15,6 +15,8 @@ LEAD = 80
 OFFSETS = range(-4, 5)
 # cycles from the commit to the load of the terminate block: just in time, and two cycles to spare
 GAPS = (1, 3)
+# at 10G, whether a block was loaded in the cycle of a rise that met a commit
+LOAD_PHASES_SEEN = set()
 
 
 def fault_pattern():
@@ -124,12 +126,21 @@ async def case(tb, wire, rise_delay, fall_delay, offset, gap, label):
     if outcome != expected:
         tb.error(f"{label}: commit {commit - rise:+d} cycles from the rise ended {rm.outcome_name(outcome)}, "
                  f"expected {rm.outcome_name(expected)}")
+    elif seen_rise == rise:
+        tb.cover(f"commit {'before' if committed else 'after'} the rise")
+        if not tb.speed_25g:
+            phases_before = len(LOAD_PHASES_SEEN)
+            LOAD_PHASES_SEEN.add(bool(tb.request(rise)))
+            if phases_before < 2 and len(LOAD_PHASES_SEEN) == 2:
+                tb.cover("both 10G load phases")
     complete = load <= rise - 1
     cut_load = nth_load(tb, rise, 0)
     if complete:
         if order.frame is None or order.frame.status != "good":
             tb.error(f"{label}: terminate block due in cycle {load}, before the rise in {rise}, but the frame "
                      f"ended {order.frame.status}")
+        elif seen_rise == rise:
+            tb.cover("terminate before the rise")
     elif order.frame is None or order.frame.status != "aborted":
         tb.error(f"{label}: frame with its terminate block due in cycle {load} was not cut by the fault")
     else:
@@ -137,6 +148,8 @@ async def case(tb, wire, rise_delay, fall_delay, offset, gap, label):
         if error_load != cut_load:
             tb.error(f"{label}: error block loaded in cycle {error_load}, expected the first load at or after the "
                      f"rise ({cut_load})")
+        elif seen_rise == rise:
+            tb.cover("terminate after the rise")
 
     # delivery: a committed message reaches the peer once, a cut one after the fall
     def copies():

@@ -39,6 +39,7 @@ async def case_cut_committed(tb, wire, label):
     if await wait_done(tb, order) != rm.COMMITTED:
         tb.error(f"{label}: order committed before the fault ended {rm.outcome_name(order.outcome)}")
     await tb.until(lambda: order.frame is not None, 3000, f"{label}: end of the cut frame")
+    cut = order.outcome == rm.COMMITTED and order.frame.status == "aborted"
     if order.frame.status != "aborted":
         tb.error(f"{label}: frame cut by the fault ended {order.frame.status}, expected an error block")
     last_fault, fell = await fault
@@ -55,6 +56,8 @@ async def case_cut_committed(tb, wire, label):
                  f"(limit {resend_limit(tb)})")
     if sent[0].start < last_fault:
         tb.error(f"{label}: the cut order went out in cycle {sent[0].start}, during the fault")
+    elif cut and delay <= resend_limit(tb):
+        tb.cover("committed cut")
     return delay
 
 
@@ -73,7 +76,8 @@ async def case_cut_uncommitted(tb, wire, label):
     await wait_start(tb, order)
     await tb.cycles(8)
     fault = cocotb.start_soon(remote_fault(tb, label))
-    if await wait_done(tb, order) != rm.OUT_LINK_FAULT:
+    cut = await wait_done(tb, order) == rm.OUT_LINK_FAULT
+    if not cut:
         tb.error(f"{label}: uncommitted order cut by the fault ended {rm.outcome_name(order.outcome)}")
     _, fell = await fault
     await tb.until(lambda: tb.cycle > fell + resend_limit(tb) + 2000, resend_limit(tb) + 3000,
@@ -84,6 +88,8 @@ async def case_cut_uncommitted(tb, wire, label):
         delay = sent[1].start - 1 - fell
         tb.error(f"{label}: the earlier message was sent again {delay} cycles after the fault fell, although the "
                  f"cut order never reached its commit point")
+    elif cut and sent:
+        tb.cover("undecided cut")
     tb.peer.ack_policy = "every"
     tb.peer.send_ack(0)
     await tb.quiesce()
@@ -131,6 +137,8 @@ async def case_waiting(tb, wire, label):
         elif mine[0].start - 1 - fell > REACTION:
             tb.error(f"{label}: the waiting order's start block loaded {mine[0].start - 1 - fell} cycles after "
                      f"the fault fell in STATUS (limit {REACTION})")
+        elif cut and len(mine) == 1 and after and after[0] is mine[0]:
+            tb.cover("waiting committed order")
     await tb.quiesce()
     return result
 
