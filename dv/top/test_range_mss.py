@@ -4,7 +4,8 @@ import cocotb
 
 from env import regmap as rm
 from env.model import Template
-from scenarios.ranges import drop_next, expect_refusal, frame_kinds, order_values, range_setup, tshark_so_far
+from scenarios.ranges import (cover_phase, drop_next, expect_refusal, frame_kinds, order_values, range_setup,
+                              tshark_so_far)
 from scenarios.wire import WireLog
 
 TICK_PERIOD = 256
@@ -34,6 +35,7 @@ def check_segments(tb, wire, index):
     """Every data segment is within the MSS and holds exactly one committed message."""
     session = tb.model.sessions[index]
     kinds = frame_kinds(wire, session)
+    errors = len(tb.errors)
     for kind in ("order", "retransmission"):
         for frame in kinds[kind]:
             order = session.orders_by_seq.get(frame.seq)
@@ -41,6 +43,10 @@ def check_segments(tb, wire, index):
                 tb.error(f"session {index}: {kind} of {len(frame.payload)} bytes, MSS {session.mss} ({frame})")
             if order is None or len(frame.payload) != order.template.length:
                 tb.error(f"session {index}: {kind} at seq {frame.seq:#x} is not one committed message ({frame})")
+            elif len(frame.payload) == session.mss:
+                tb.cover("message exactly at the MSS")
+    if kinds["order"] and len(tb.errors) == errors:
+        tb.cover(f"MSS {session.mss}")
     return kinds
 
 
@@ -49,6 +55,7 @@ async def run(dut, speed_25g, phase):
                            sessions=(0, 1, 2), templates=templates(), tx_phase=phase, rx_phase=phase,
                            tick_period=TICK_PERIOD, session_config=session_config, seed=101 + phase,
                            watchdog=150_000)
+    cover_phase(tb)
     wire = WireLog(tb)
 
     # refused past the MSS, ahead of the window check

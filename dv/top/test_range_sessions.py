@@ -4,7 +4,7 @@ import cocotb
 
 from env import regmap as rm
 from env.model import Template
-from scenarios.ranges import expect_refusal, order_values, range_setup
+from scenarios.ranges import cover_phase, expect_refusal, order_values, range_setup
 from scenarios.wire import RxWatch, WireLog
 
 LAST = 31
@@ -17,6 +17,15 @@ def templates():
             LONG: Template(bytes((i * 11 + 5) & 0xFF for i in range(512)), [(200, 8), (502, 8)], 510, 0x2222)}
 
 
+def cover_order(tb, order):
+    if order.outcome != rm.COMMITTED:
+        return
+    if order.session == LAST:
+        tb.cover("order on session 31")
+    if order.template_index == LONG:
+        tb.cover("order of template 15")
+
+
 async def pool_free(tb):
     return (await tb.read(rm.POOL_FREE)) & 0x3FF
 
@@ -26,6 +35,7 @@ async def run_one(dut, speed_25g, phase):
                            sessions=(0,), templates=templates(), tx_phase=phase, rx_phase=phase, seed=71 + phase,
                            session_config=lambda s: {"quota": 512, "snd_wnd": 1 << 20, "send_scale": 4},
                            watchdog=200_000)
+    cover_phase(tb)
     for index in range(1, 32):
         state = await tb.read(rm.session_state(index))
         if state & 7 != rm.STATE_FREE:
@@ -40,11 +50,15 @@ async def run_one(dut, speed_25g, phase):
         order = await order_values(tb, 0, LONG)
         if order.reply != rm.ACCEPT:
             break
+        cover_order(tb, order)
         accepted += 1
     await tb.quiesce()
     free = await pool_free(tb)
     if accepted != 128 or free != 0:
         tb.error(f"{accepted} orders of 4 cells accepted, POOL_FREE {free}; expected 128 and 0")
+    else:
+        tb.cover("quota 512")
+        tb.cover("POOL_FREE 0")
     await expect_refusal(tb, 0, LONG, rm.POOL, "512-byte arm on an empty pool")
     await expect_refusal(tb, 0, SHORT, rm.POOL, "32-byte arm on an empty pool")
     snap = await tb.check_snapshot(0)
@@ -56,6 +70,8 @@ async def run_one(dut, speed_25g, phase):
     free = await pool_free(tb)
     if free != 512:
         tb.error(f"POOL_FREE {free} after the ACK of the whole pool")
+    else:
+        tb.cover("POOL_FREE 512")
     await order_values(tb, 0, SHORT)
     await tb.quiesce()
     await tb.cycles(600)
@@ -73,6 +89,7 @@ async def run_all(dut, speed_25g, phase):
     tb = await range_setup(dut, f"range_32_sessions_{'25g' if speed_25g else '10g'}", speed_25g=speed_25g,
                            sessions=range(32), templates=templates(), tx_phase=phase, rx_phase=(phase + 1) % 5,
                            session_config=config, seed=75 + phase, rx_offset=0, watchdog=200_000)
+    cover_phase(tb)
     wire = WireLog(tb)
     rx = RxWatch(tb)
     generations = set()
@@ -87,9 +104,9 @@ async def run_all(dut, speed_25g, phase):
 
     # an order on every session, then a run on the last one
     for index in range(32):
-        await order_values(tb, index, SHORT if index % 2 else LONG)
+        cover_order(tb, await order_values(tb, index, SHORT if index % 2 else LONG))
     for number in range(6):
-        await order_values(tb, LAST, LONG if number % 2 else SHORT)
+        cover_order(tb, await order_values(tb, LAST, LONG if number % 2 else SHORT))
 
     # data for the last session reaches the stream with its number, and is acknowledged
     payload = bytes((k * 7) & 0xFF for k in range(700))

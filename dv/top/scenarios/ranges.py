@@ -65,6 +65,15 @@ async def range_setup(dut, name, allow_aborted=False, **options):
     return tb
 
 
+def cover_phase(tb):
+    """Count the 10G phase of the run at every good order frame."""
+    def count(frame, order):
+        if not tb.speed_25g and frame.status == "good" and order is not None and order.frame is frame:
+            tb.cover(f"10G phase {tb.tx_phase}")
+
+    tb.on_tx_frame.append(count)
+
+
 def tshark_so_far(tb, label):
     """tshark's analysis of the capture up to now, for the loss-free part of a run."""
     tb.pcap.handle.flush()
