@@ -33,12 +33,19 @@ async def run_min(dut, speed_25g, phase):
     tshark_so_far(tb, "loss_free")
 
     # the order and its first retransmission are lost: 20 us, then 40 us
+    errors = len(tb.errors)
     commit, starts = await lost_order(tb, wire, 0, 2, int(70 * cycles_per_us))
     first = check_gaps(tb, "two losses", commit, starts, [RTO_MIN_US, 2 * RTO_MIN_US], cycles_per_us)
+    if len(tb.errors) == errors and tick == 3125:
+        tb.cover("RTO 20 us on the 1 us tick")
+        tb.cover("RTO backoff")
 
     # the ACK of new data returns the RTO to its base
+    errors = len(tb.errors)
     commit, starts = await lost_order(tb, wire, 0, 1, int(30 * cycles_per_us))
     second = check_gaps(tb, "after the ACK", commit, starts, [RTO_MIN_US], cycles_per_us)
+    if len(tb.errors) == errors and tick == 3125:
+        tb.cover("RTO back to its base")
 
     us_end = (tb.cycle, await tb.read(rm.US_COUNT))
     elapsed = (us_end[0] - us_start[0]) / cycles_per_us

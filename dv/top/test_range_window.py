@@ -5,7 +5,7 @@ import cocotb
 from env import regmap as rm
 from env.model import Template
 from scenarios.control import settings
-from scenarios.ranges import expect_refusal, order_values, range_setup
+from scenarios.ranges import cover_phase, expect_refusal, order_values, range_setup
 from scenarios.wire import RxWatch, WireLog
 
 LONG = 0
@@ -53,6 +53,14 @@ async def check_wnd(tb, index, label):
     return snap["snd_wnd"]
 
 
+def cover_wide_window(tb, value):
+    """A window read back exactly, by the widest of 16, 24 and 30 bits that it passes."""
+    for bits in (30, 24, 16):
+        if value >= 1 << bits:
+            tb.cover(f"snd_wnd past 2^{bits}")
+            return
+
+
 async def fill_window(tb, index, template_index):
     """Orders until the model's window is full; every one must be accepted."""
     session = tb.model.sessions[index]
@@ -81,8 +89,10 @@ async def send_direction(tb, rx):
         await advertise(tb, rx, index, unit)
         await check_wnd(tb, index, f"field {unit}")
         filled = await fill_window(tb, index, LONG)
-        await expect_refusal(tb, index, LONG, rm.WINDOW, f"session {index} at the window edge")
-        await expect_refusal(tb, index, SHORT, rm.WINDOW, f"session {index} short order at the window edge")
+        edge = [await expect_refusal(tb, index, LONG, rm.WINDOW, f"session {index} at the window edge"),
+                await expect_refusal(tb, index, SHORT, rm.WINDOW, f"session {index} short order at the window edge")]
+        if filled and edge == [rm.WINDOW, rm.WINDOW]:
+            tb.cover(f"send scale {scale}")
         # At scale 14 the larger windows keep the low 16 and 24 bits of the full one, so a window
         # truncated to either width would refuse the arm.
         fields = [65535] if scale == 0 else [5, 1025, 65535]
@@ -93,6 +103,8 @@ async def send_direction(tb, rx):
             order = await order_values(tb, index, LONG, tries=1)
             if order.reply != rm.ACCEPT:
                 tb.error(f"session {index}: order past {filled} full messages refused with window field {field}")
+            elif seen[-1] == field << scale:
+                cover_wide_window(tb, seen[-1])
         results[index] = {"scale": scale, "filled": filled, "snd_wnd_seen": seen}
 
     # the peer catches up and every cell comes back
@@ -136,12 +148,17 @@ async def receive_direction(tb, rx, wire, strict_scales):
     # nothing is drained yet, so every window field is exact
     for index, scale in RECEIVE_SCALES.items():
         session = tb.model.sessions[index]
+        exact = 0
         for frame in [f for f in wire.of(session, since=since) if f.good]:
             held = (frame.ack - base[index]) & 0xFFFFFFFF
             expected = (RX_WINDOW - held) >> scale
             if frame.window != expected:
                 tb.error(f"session {index} (receive scale {scale}): window field {frame.window} with {held} bytes "
                          f"held, expected {expected} ({frame})")
+            elif held:
+                exact += 1
+        if exact:
+            tb.cover(f"receive scale {scale}", exact)
 
     # the strategy drains and each session sends window updates as its window opens
     tb.payload_ready = 1.0
@@ -173,6 +190,8 @@ async def receive_direction(tb, rx, wire, strict_scales):
             tb.error(f"session {index} (receive scale {scale}): the last window update carries {updates[-1].window}, "
                      f"the drained window is {RX_WINDOW >> scale} units and the update threshold {threshold} "
                      f"bytes; frames (start, ACK past the base, window, payload): {seen}")
+        elif scale == 14 and scale in strict_scales:
+            tb.cover("rounded-down window at scale 14 after a drain")
         received = b"".join(d for u, d, _ in tb.payload_packets if u == index)
         if received != bytes(sent[index]):
             tb.error(f"session {index}: {len(received)} payload bytes at the strategy, sent {len(sent[index])}")
@@ -184,9 +203,11 @@ async def run(dut, name, speed_25g, phase, send=True, strict_scales=(0,)):
     tb = await range_setup(dut, name, speed_25g=speed_25g,
                            sessions=(0, 1, 2), templates=templates(), tx_phase=phase, rx_phase=(phase + 3) % 5,
                            session_config=session_config, seed=51 + phase, rx_offset=0, watchdog=150_000)
+    cover_phase(tb)
     wire = WireLog(tb)
     rx = RxWatch(tb)
-    await check_wnd(tb, 2, "staged past 2^30")
+    if await check_wnd(tb, 2, "staged past 2^30") == tb.model.sessions[2].snd_wnd:
+        cover_wide_window(tb, tb.model.sessions[2].snd_wnd)
     if send:
         tb.record(send=await send_direction(tb, rx))
     tb.record(receive=await receive_direction(tb, rx, wire, strict_scales))
