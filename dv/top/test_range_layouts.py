@@ -4,8 +4,8 @@ import cocotb
 
 from env import regmap as rm
 from env.model import Template
-from scenarios.ranges import (LAYOUTS, drop_next, frame_kinds, layout_config, layout_name, order_values,
-                              range_setup, timestamps_of, tshark_so_far)
+from scenarios.ranges import (LAYOUTS, cover_phase, drop_next, frame_kinds, layout_config, layout_name,
+                              order_values, range_setup, timestamps_of, tshark_so_far)
 from scenarios.wire import RxWatch, WireLog
 
 TICK_PERIOD = 256
@@ -77,6 +77,7 @@ async def run(dut, speed_25g, phase):
                            sessions=range(4), templates=templates(), tx_phase=phase, rx_phase=(phase + 1) % 5,
                            tick_period=TICK_PERIOD, seed=81 + phase, rx_offset=0, watchdog=150_000,
                            session_config=lambda s: dict(layout_config(s), rto=RTO_US, ts_recent=TS_RECENT))
+    cover_phase(tb)
     wire = WireLog(tb)
     rx = RxWatch(tb)
     peer_tsvals = watch_peer_timestamps(tb)
@@ -115,12 +116,20 @@ async def run(dut, speed_25g, phase):
         tb.error(f"rto_expiry counted {expiries} for four lost orders")
 
     summary = {}
+    layouts_seen = {"retransmission": 0, "pure_ack": 0, "window_update": 0}
     for index, (vlan, timestamps) in enumerate(LAYOUTS):
         kinds = frame_kinds(wire, tb.model.sessions[index])
         summary[layout_name(vlan, timestamps)] = {kind: len(frames) for kind, frames in kinds.items()}
         for kind, frames in kinds.items():
             if not frames:
                 tb.error(f"{layout_name(vlan, timestamps)}: no {kind.replace('_', ' ')} frame")
+            elif kind in layouts_seen:
+                layouts_seen[kind] += 1
+                tb.cover(f"{kind.replace('_', ' ')} in layout {layout_name(vlan, timestamps)}")
+    for kind, point in (("retransmission", "retransmission"), ("pure_ack", "pure ACK"),
+                        ("window_update", "window update")):
+        if layouts_seen[kind] == len(LAYOUTS):
+            tb.cover(f"{point} in each layout")
         received = b"".join(d for u, d, _ in tb.payload_packets if u == index)
         if len(received) != 2000:
             tb.error(f"{layout_name(vlan, timestamps)}: {len(received)} payload bytes at the strategy, sent 2000")
