@@ -5,7 +5,7 @@ import cocotb
 from env import regmap as rm
 from env.model import Template
 from env.tb import check_error_block, nth_take, wait_done, wait_reply, wait_start
-from scenarios.ranges import LAYOUTS, body, layout_config, layout_name, message_templates, range_setup
+from scenarios.ranges import LAYOUTS, body, cover_phase, layout_config, layout_name, message_templates, range_setup
 
 # (template, field): fields that start at byte 0 or end on the byte before a compensation field at the end
 DEADLINE_CASES = ((0, 0), (1, 0), (1, 3), (2, 0), (4, 0), (5, 0), (5, 3), (6, 0))
@@ -34,6 +34,22 @@ def anywhere_templates():
 
 ANYWHERE_CASES = ((0, 0), (1, 0), (2, 0), (3, 0), (3, 1), (3, 2), (3, 3), (4, 0), (4, 1), (5, 0), (5, 1),
                   (6, 0), (6, 1))
+
+
+def cover_on_time(tb, template, field):
+    """A word at the deadline that committed, by where its field lies."""
+    offset, size = template.late[field]
+    comp = template.comp_offset
+    if offset == 0:
+        tb.cover("late field at the first payload byte at its deadline")
+    # The last payload byte is the last message byte, or the byte ahead of a compensation field
+    # that ends the message.
+    if offset + size == template.length or (comp + 2 == template.length and offset + size == comp):
+        tb.cover("late field at the last payload byte at its deadline")
+    if offset + size == template.length:
+        tb.cover("late field ending on the last byte")
+    if offset >= comp + 2:
+        tb.cover("late field after the compensation field")
 
 
 async def deadline_order(tb, session, template_index, field, delay):
@@ -69,6 +85,7 @@ async def run_deadlines(dut, speed_25g, phase, name="deadlines", templates=None,
                            sessions=range(4), templates=templates, tx_phase=phase,
                            rx_phase=(phase + 1) % 5, session_config=lambda s: dict(layout_config(s), quota=64),
                            seed=45 + phase, watchdog=150_000, allow_aborted=True)
+    cover_phase(tb)
     tb.peer.round_trip = 300
     results = {"on_time": 0, "missed": 0, "due_at_compensation": 0, "lanes": {}}
     for session, (vlan, timestamps) in enumerate(LAYOUTS):
@@ -84,11 +101,14 @@ async def run_deadlines(dut, speed_25g, phase, name="deadlines", templates=None,
             if template.due_block(field, lane, header) < template.field_block(field, lane, header):
                 results["due_at_compensation"] += 1
             label = f"{layout_name(vlan, timestamps)} template {template_index} field {field}"
+            errors = len(tb.errors)
             order, _ = await deadline_order(tb, session, template_index, field, 0)
             if order.outcome != rm.COMMITTED:
                 tb.error(f"{label}: word at its deadline gave {rm.outcome_name(order.outcome)}")
             else:
                 results["on_time"] += 1
+                if len(tb.errors) == errors:
+                    cover_on_time(tb, template, field)
             order, _ = await deadline_order(tb, session, template_index, field, 1)
             if order.outcome != rm.LATE_MISS:
                 tb.error(f"{label}: word one cycle past its deadline gave {rm.outcome_name(order.outcome)}")

@@ -5,8 +5,8 @@ import cocotb
 from env import regmap as rm
 from env.model import Template
 from env.tb import check_error_block
-from scenarios.ranges import (LAYOUTS, body, expect_refusal, layout_config, layout_name, message_templates,
-                              order_values, range_setup)
+from scenarios.ranges import (LAYOUTS, body, cover_phase, expect_refusal, layout_config, layout_name,
+                              message_templates, order_values, range_setup)
 
 REFUSED = (
     ("compensation field inside a late field", Template(body(32, 8), [(24, 8)], 30, 0)),
@@ -19,12 +19,27 @@ REFUSED = (
 REFUSED_SLOT = 15
 
 
+def cover_late_fields(tb, template):
+    offsets = [offset for offset, _ in template.late]
+    if 0 in offsets:
+        tb.cover("late field at byte 0")
+    # the compensation field ends on the last byte and a late field ends right ahead of it
+    if template.comp_offset + 2 == template.length and \
+            any(offset + size == template.comp_offset for offset, size in template.late):
+        tb.cover("late field ending as late as the compensation field allows")
+    if len(offsets) == 1:
+        tb.cover("one late field")
+    elif len(offsets) == 4:
+        tb.cover("four late fields")
+
+
 async def run(dut, speed_25g, phase):
     templates = message_templates()
     tb = await range_setup(dut, f"range_messages_{'25g' if speed_25g else '10g'}", speed_25g=speed_25g,
                            sessions=range(4), templates=templates, tx_phase=phase, rx_phase=(phase + 2) % 5,
                            session_config=lambda s: dict(layout_config(s), quota=64), seed=41 + phase,
                            watchdog=150_000)
+    cover_phase(tb)
     tb.peer.round_trip = 300
 
     # descriptors outside the ranges are refused at commit and leave the slot invalid
@@ -50,6 +65,7 @@ async def run(dut, speed_25g, phase):
             # all-ones and zero late values push the compensation sum to both ends
             choices = ({i: (1 << 64) - 1 for i in range(len(sizes))}, {i: 0 for i in range(len(sizes))}, None)
             for values in choices:
+                errors = len(tb.errors)
                 order = await order_values(tb, session, index, values=values)
                 if order.outcome != rm.COMMITTED:
                     tb.error(f"{layout_name(vlan, timestamps)} template {index}: outcome "
@@ -57,6 +73,8 @@ async def run(dut, speed_25g, phase):
                     continue
                 await tb.until(lambda: order.frame is not None, 3000, f"frame of order tag {order.tag}")
                 check_error_block(tb, order)
+                if len(tb.errors) == errors:
+                    cover_late_fields(tb, template)
                 key = f"{layout_name(vlan, timestamps)}"
                 counts[key] = counts.get(key, 0) + 1
     if {lane for _, lane in lanes} != {0, 4}:
