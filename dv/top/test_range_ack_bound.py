@@ -6,7 +6,7 @@ from env import regmap as rm
 from env.model import Template
 from env.tb import scale
 from scenarios.control import settings
-from scenarios.ranges import covers, range_setup
+from scenarios.ranges import cover_phase, covers, range_setup
 from scenarios.strategy import frame_blocks
 from scenarios.wire import RxWatch, WireLog
 
@@ -28,6 +28,7 @@ async def run(dut, speed_25g, phase, measure, pair_spacing):
                            rx_offset=0, templates={0: Template(bytes(range(128)), [], None, 0)},
                            session_config=lambda s: {"quota": 16, "snd_wnd": 1 << 20, "send_scale": 4},
                            watchdog=measure + 60000)
+    cover_phase(tb)
     await settings(tb, ack_bound=ACK_BOUND, ack_delay_us=ACK_DELAY_US)
     tb.peer.round_trip = ROUND_TRIP
     wire = WireLog(tb)
@@ -107,6 +108,8 @@ async def run(dut, speed_25g, phase, measure, pair_spacing):
             tb.error(f"session {index}: ACK of the segment that arrived in cycle {arrival} started in cycle "
                      f"{ack.start}, bound {bound:.0f} (due {due:.0f}, ACK_BOUND {ACK_BOUND}, one frame "
                      f"{frame_cycles:.0f} cycles)")
+        elif window["start"] <= arrival < window["end"] and counts["frames"]:
+            tb.cover("ACK bound under full order load")
 
     cycles = window["end"] - window["start"]
     fill = counts["frames"] * WIRE_BYTES / (8 * cycles / block_cycles)
