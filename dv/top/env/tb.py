@@ -509,6 +509,8 @@ class Testbench:
         self.cover("timestamps on" if "Timestamp" in options else "timestamps off")
         if Dot1Q in packet and "Timestamp" in options:
             self.cover("VLAN with timestamps")
+        if Dot1Q not in packet and "Timestamp" not in options:
+            self.cover("plain frame, no VLAN and no timestamps")
         for _, size in order.template.late:
             self.cover(f"late field of {size} bytes")
         self.cover(f"{-(-order.template.length // 128)} cells per message")
