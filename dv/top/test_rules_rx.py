@@ -46,7 +46,7 @@ async def irq_bits(tb, mask):
     return status, frozen, line
 
 
-async def freeze_case(tb, wire, index, label, flags, beyond, reason):
+async def freeze_case(tb, wire, index, label, flags, beyond, reason, frozen):
     peer = tb.peer.sessions[index]
     before = await tb.counter("tcp_rx_freeze")
     frame = tb.peer.segment(index, flags=flags, ack=(peer.rcv_nxt + beyond) & 0xFFFFFFFF)
@@ -55,10 +55,14 @@ async def freeze_case(tb, wire, index, label, flags, beyond, reason):
     user = await host_frame(tb, frame, label)
     if user >> 5 != reason or user & 0x1F != index:
         tb.error(f"{label}: host tuser reason {user >> 5} session {user & 0x1F}, expected {reason} and {index}")
+    else:
+        tb.cover(f"freeze reason {reason}")
     await tb.cycles(20)
     state = await tb.read(rm.session_state(index)) & 7
     if state != rm.STATE_FROZEN:
         tb.error(f"{label}: session {index} state {state} after the segment, expected FROZEN")
+    else:
+        frozen.add(label)
     tb.model.sessions[index].state = rm.STATE_FROZEN
     if await tb.counter("tcp_rx_freeze") - before != 1:
         tb.error(f"{label}: tcp_rx_freeze counted {await tb.counter('tcp_rx_freeze') - before}, expected 1")
@@ -80,6 +84,8 @@ async def freeze_case(tb, wire, index, label, flags, beyond, reason):
     if user >> 5 != rm.REASON_FROZEN or user & 0x1F != index:
         tb.error(f"{label}: data after the freeze reached the host with reason {user >> 5} "
                  f"session {user & 0x1F}, expected {rm.REASON_FROZEN} and {index}")
+    else:
+        tb.cover(f"freeze reason {rm.REASON_FROZEN}")
     await tb.cycles(600)
     if delivered(tb, index):
         tb.error(f"{label}: {len(delivered(tb, index))} bytes of the frozen session reached the payload stream")
@@ -107,6 +113,8 @@ async def order_case(tb):
     results["unknown tuple"] = user >> 5
     if user >> 5 != rm.REASON_UNKNOWN_TUPLE or user & 0x1F:
         tb.error(f"RST for an unknown tuple: reason {user >> 5} session {user & 0x1F}, expected 3 and 0")
+    else:
+        tb.cover(f"freeze reason {rm.REASON_UNKNOWN_TUPLE}")
 
     # an RST with a bad TCP checksum is dropped and counted, not frozen, not at the host
     errors = await tb.counter("tcp_rx_checksum_error")
@@ -135,6 +143,8 @@ async def order_case(tb):
     results["IP options"] = user >> 5
     if user >> 5 != rm.REASON_OTHER:
         tb.error(f"data with IP options: reason {user >> 5}, expected {rm.REASON_OTHER}")
+    else:
+        tb.cover(f"freeze reason {rm.REASON_OTHER}")
     await tb.cycles(400)
     if delivered(tb, DATA_SESSION):
         tb.error("data with IP options reached the payload stream")
@@ -155,16 +165,21 @@ async def test_rules_rx_freeze(dut):
     wire = WireLog(tb)
     await tb.write(rm.IRQ_MASK, 1)
     results = {}
+    frozen = set()
     for index, (label, flags, beyond, reason) in enumerate(FREEZES):
-        results[label] = await freeze_case(tb, wire, index, label, flags, beyond, reason)
+        results[label] = await freeze_case(tb, wire, index, label, flags, beyond, reason, frozen)
+    if frozen == {label for label, *_ in FREEZES}:
+        tb.cover("every freezing segment")
     results["before the flags"] = await order_case(tb)
 
     # a DRAINED session freezes too
     await command(tb, rm.CMD_DRAIN, DRAINED_SESSION)
-    await wait_state(tb, DRAINED_SESSION, rm.STATE_DRAINED)
+    drained = await wait_state(tb, DRAINED_SESSION, rm.STATE_DRAINED)
     tb.model.sessions[DRAINED_SESSION].state = rm.STATE_DRAINED
     results["SYN on a DRAINED session"] = await freeze_case(tb, wire, DRAINED_SESSION, "SYN on a DRAINED session",
-                                                            "SA", 0, rm.REASON_CONTROL)
+                                                            "SA", 0, rm.REASON_CONTROL, frozen)
+    if drained is not None and "SYN on a DRAINED session" in frozen:
+        tb.cover("freeze from DRAINED")
     await tb.cycles(600)
     tb.record(cases=results)
     tb.finish()

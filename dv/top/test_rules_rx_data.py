@@ -93,17 +93,23 @@ async def test_rules_rx_overlap(dut):
         if tsecr(ack) != stream.ts_recent:
             tb.error(f"{label}: ACK carries TSecr {tsecr(ack)}, the last segment that started at rcv_nxt "
                      f"had TSval {stream.ts_recent}")
+        else:
+            tb.cover("ts_recent rule")
 
     # in order, then a segment that starts 50 bytes back: only its new bytes are delivered
     await stream.send(0, 100)
     await stream.send(50, 200)
     await stream.expect(200, "overlap with delivered bytes")
+    if delivered(tb, 0) == stream.data[:200]:
+        tb.cover("front overlap")
 
     # a held segment, then the fill that overlaps it by 50 bytes: the held one is delivered trimmed
     arrived = await stream.send(300, 400)
     check_tsecr(await stream.immediate_ack(arrived, 200, "segment past the hole"), "segment past the hole")
     await stream.send(200, 350)
     await stream.expect(400, "fill that overlaps a held segment")
+    if delivered(tb, 0) == stream.data[:400]:
+        tb.cover("back overlap")
 
     # a segment that overlaps a held one is dropped with a duplicate ACK
     before = {name: await tb.counter(name) for name in names}
@@ -114,12 +120,15 @@ async def test_rules_rx_overlap(dut):
     results["overlapping held segment"] = counted
     if counted != {"tcp_rx_old_drop": 0, "tcp_rx_ooo_drop": 1}:
         tb.error(f"segment overlapping a held one counted {counted}, expected one tcp_rx_ooo_drop")
+    else:
+        tb.cover("overlap with a held segment")
     await stream.send(400, 500)
     await stream.expect(600, "fill before the held segment")
     await stream.send(600, 650)
     await stream.expect(650, "the dropped bytes sent again")
 
     # old data and data past the right edge are dropped with an ACK at once
+    points = {"old segment": "old data", "past the window": "out-of-window data"}
     for label, first, last in (("old segment", 0, 100), ("past the window", 650 + RX_WINDOW, 700 + RX_WINDOW)):
         before = {name: await tb.counter(name) for name in names}
         arrived = await stream.send(first, last)
@@ -128,6 +137,8 @@ async def test_rules_rx_overlap(dut):
         results[label] = counted
         if counted != {"tcp_rx_old_drop": 1, "tcp_rx_ooo_drop": 0}:
             tb.error(f"{label}: counted {counted}, expected one tcp_rx_old_drop")
+        else:
+            tb.cover(points[label])
         check_tsecr(ack, label)
     await tb.cycles(600)
     if delivered(tb, 0) != stream.data[:650]:

@@ -66,6 +66,8 @@ async def freeze_at_limit(tb, wire):
     if counts["tcp_tx_freeze"] != 1 or counts["rto_expiry"] != EXPIRY_LIMIT:
         tb.error(f"tcp_tx_freeze {counts['tcp_tx_freeze']} and rto_expiry {counts['rto_expiry']}, "
                  f"expected 1 and {EXPIRY_LIMIT}")
+    else:
+        tb.cover("freeze at the expiry limit")
     expected = expiry_times(EXPIRY_LIMIT)
     seen = [(f.start - committed) / CYCLES_PER_US for f in resent]
     for number, (at, due) in enumerate(zip(seen, expected), start=1):
@@ -104,10 +106,18 @@ async def no_limit(tb, wire):
     current, _ = await state(tb, 1)
     if current != rm.STATE_ACTIVE:
         tb.error(f"session 1 in state {current} with EXPIRY_LIMIT 0")
+    else:
+        tb.cover("expiry limit 0")
     seen = [(f.start - committed) / CYCLES_PER_US for f in retransmissions(wire, order)][:count]
+    in_time = 0
     for number, (at, due) in enumerate(zip(seen, expected), start=1):
         if not due - SLACK_US <= at <= due + SLACK_US:
             tb.error(f"limit 0: retransmission {number} {at:.1f} us after the commit, expected {due} us")
+        else:
+            in_time += 1
+    # the intervals double from RTO_US and reach RTO_MAX_US before the last one
+    if in_time == count and expected[-1] - expected[-2] == RTO_MAX_US:
+        tb.cover("RTO doubling to RTO_MAX")
 
     # the ACK returns the RTO to its base, so the next message goes again RTO_US after its commit
     tb.peer.send_ack(1)
@@ -123,6 +133,8 @@ async def no_limit(tb, wire):
     if not RTO_US - SLACK_US <= after_ack <= RTO_US + SLACK_US:
         tb.error(f"after an ACK of new data the next expiry came {after_ack:.1f} us after the commit, "
                  f"expected the base RTO of {RTO_US} us")
+    else:
+        tb.cover("RTO back to its base")
     tb.peer.send_ack(1)
     return {"retransmissions_us": seen, "after_ack_us": after_ack}
 
@@ -192,6 +204,8 @@ async def test_rules_retransmit_bound(dut):
         if len(between) < 4:
             tb.error(f"round {round_number}: only {len(between)} frames between the RTO and the retransmission, "
                      f"so the orders did not hold it back")
+        elif retrans_bound <= wait <= limit:
+            tb.cover("retransmission past its bound under full order load")
         await tb.cycles(400)
     tb.record(retransmission_waits=results)
     tb.check_streams()
