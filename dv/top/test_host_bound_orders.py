@@ -6,7 +6,7 @@ from env import regmap as rm
 from env.model import Template
 from env.tb import nth_take, standard_setup
 from scenarios.control import settings
-from scenarios.template_traffic import HostTraffic
+from scenarios.template_traffic import HostTraffic, is_order_frame
 
 HOST_BOUND = 512
 SLACK = 16
@@ -99,6 +99,15 @@ async def one_case(tb, pump, host, delay, results):
     await tb.until(lambda: len(host.seen) > number, 40 * HOST_BOUND, f"host frame {number} on the wire")
     record["wait"] = host.waits[-1] if len(host.waits) > number else None
     record["start"] = record["ready"] + record["wait"] if record["wait"] is not None else None
+
+    # held to its bound by the orders, and with a yield an order armed after the line fell free went first
+    if record["wait"] is not None and record["wait"] >= HOST_BOUND:
+        if delay is None:
+            tb.cover("host frame past its bound between orders, without a yield")
+        elif not record["aborted_order_started"] and any(
+                f.status == "good" and is_order_frame(f.frame) and record["terminate_load"] < f.start_cycle
+                < record["start"] for f in tb.tx_frames):
+            tb.cover("host frame past its bound between orders, with a yield")
     results[f"host frame {number}, rearm delay {delay}"] = record
 
 

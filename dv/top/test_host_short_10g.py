@@ -100,10 +100,15 @@ async def test_host_short_10g(dut):
     number = 0
     for phase in BENCH_PHASES:
         tb = await new_bench(dut, phase, number)
+        reached = set()
         for length in SHORT_LENGTHS:
             for offset in OFFSETS:
                 problem = await case(tb, length, offset)
                 if problem is None:
+                    reached.add(offset)
+                    if reached == set(OFFSETS):
+                        tb.cover("first word at every pattern offset")
+                        reached = set()
                     continue
                 failures.append(problem)
                 tb.error(problem)

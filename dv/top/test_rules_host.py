@@ -50,9 +50,13 @@ async def transmit_limits(tb):
     wire = [f for f in tb.tx_frames if f.start_cycle >= start]
     if len(wire) != 1:
         tb.error(f"{len(wire)} frames on the wire for a 1,519-byte and a 1,518-byte host frame, expected 1")
+    elif sent_on_wire(tb, longest, start):
+        tb.cover("host frame of 1518 bytes")
     results["host_tx_drop"] = await tb.counter("host_tx_drop") - drops
     if results["host_tx_drop"] != 1:
         tb.error(f"host_tx_drop counted {results['host_tx_drop']}, expected 1")
+    elif len(wire) == 1:
+        tb.cover("host frame of 1519 bytes")
 
     # a frame of zero bytes is dropped without a count, and the frame behind it goes out
     drops = await tb.counter("host_tx_drop")
@@ -67,6 +71,8 @@ async def transmit_limits(tb):
         tb.error(f"{len(wire)} frames on the wire for an empty host frame and a 42-byte one")
     if await tb.counter("host_tx_drop") != drops:
         tb.error("an empty host frame was counted in host_tx_drop")
+    elif len(wire) == 1:
+        tb.cover("empty host frame")
     results["host_tx_frame"] = await tb.counter("host_tx_frame") - frames
     if results["host_tx_frame"] != 2:
         tb.error(f"host_tx_frame counted {results['host_tx_frame']}, expected 2")
@@ -88,6 +94,8 @@ async def transmit_limits(tb):
     if len(wire) != 1 or wire[0].start_cycle < complete:
         tb.error(f"host frame sent in two halves: {len(wire)} frames, first started in cycle "
                  f"{wire[0].start_cycle}, its last word was taken in cycle {complete}")
+    else:
+        tb.cover("pause inside a host frame")
 
     status = await tb.read(rm.IRQ_STATUS)
     results["irq_status_after_transmit_drop"] = status
@@ -114,6 +122,8 @@ async def receive_overflow(tb):
     results["host_rx_rollback"] = await tb.counter("host_rx_rollback") - rollbacks
     if results["host_rx_rollback"] != 1:
         tb.error(f"host_rx_rollback counted {results['host_rx_rollback']}, expected 1")
+    else:
+        tb.cover("host FIFO overflow")
     status = await tb.read(rm.IRQ_STATUS)
     if not status & HOST_DROPPED:
         tb.error(f"IRQ_STATUS {status:#x} after a frame for the host was dropped, expected bit 2")
@@ -198,6 +208,8 @@ async def test_rules_host_bound(dut):
         if wait > limit:
             tb.error(f"host frame of {length} bytes started {wait} cycles after it was complete, "
                      f"limit HOST_BOUND + one order frame + 32 = {limit}")
+        elif wait >= HOST_BOUND:
+            tb.cover("host frame past its bound under full order load")
     after = (await tb.read(rm.HOST_LEVEL) >> 16) & 0xFFF
     if after:
         tb.error(f"HOST_LEVEL 27:16 reads {after} once every host frame was sent")
