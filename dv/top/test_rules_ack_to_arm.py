@@ -57,6 +57,8 @@ async def opening(tb, rx, index, blocked, label):
         tb.error(f"{label}: first arm accepted {delay} cycles after the ACK's last block, limit {ACK_TO_ARM}")
     if delay < 0:
         tb.error(f"{label}: an arm was accepted {-delay} cycles before the ACK's last block")
+    if not wrong and 0 <= delay <= ACK_TO_ARM:
+        tb.cover(f"ACK to arm latency for the {'window' if blocked == rm.WINDOW else 'quota'}")
     await wait_done(tb, accepted[0])
     await tb.quiesce()
     return delay

@@ -104,6 +104,8 @@ async def command_rules(tb):
         results[f"code {code}"] = status
         if status & 3 != REFUSED:
             tb.error(f"session command code {code}: SESSION_CMD_STATUS {status:#x}, expected refused and not busy")
+        else:
+            tb.cover("refused command")
         state = await tb.read(rm.session_state(1))
         if state & 7 != rm.STATE_ACTIVE:
             tb.error(f"session command code {code} changed session 1 to state {state & 7}")
@@ -119,6 +121,8 @@ async def command_rules(tb):
     state = await tb.read(rm.session_state(1))
     if not status & REFUSED or state & 7 != rm.STATE_ACTIVE or (state >> 8) & 0xF != generation:
         tb.error(f"activate of an ACTIVE session: status {status:#x}, state {state:#x}, generation was {generation}")
+    else:
+        tb.cover("refused command")
     results["activate of an active session"] = status
     return results
 
@@ -136,6 +140,8 @@ async def template_rules(tb):
         results[label] = "refused" if status & REFUSED else "taken"
         if not status & REFUSED:
             tb.error(f"{label}: the commit was taken")
+        else:
+            tb.cover("refused commit")
         if status >> 16 != before:
             tb.error(f"{label}: TMPL_STATUS sum moved to {status >> 16:#06x} on a refused commit")
         if await tb.read(rm.TMPL_VALID) & 1 << FRESH:
@@ -143,13 +149,18 @@ async def template_rules(tb):
     order = tb.arm(0, FRESH)
     await wait_reply(tb, order)
 
+    edges = 0
     for index, (label, template) in enumerate(EDGE_TEMPLATES, start=8):
         status = await tb.load_template(index, template)
         results[label] = "refused" if status & REFUSED else "taken"
         order = await simple_order(tb, 0, index)
         if await wait_done(tb, order) != rm.COMMITTED:
             tb.error(f"{label}: order ended {rm.outcome_name(order.outcome)}")
+        elif not status & REFUSED:
+            edges += 1
         await tb.quiesce()
+    if edges == len(EDGE_TEMPLATES):
+        tb.cover("edge descriptors")
 
     # invalidate: the bit falls and arms are refused TEMPLATE
     await tb.write(rm.TMPL_CMD, rm.TMPL_INVALIDATE | 8 << 4)
@@ -273,6 +284,8 @@ async def test_rules_arm_at_activation(dut):
         if replies.get(3) != "ACCEPT":
             tb.error(f"session {index}: arm 3 cycles after the activating write was taken replied "
                      f"{replies.get(3)}, expected ACCEPT")
+        elif all(reply == "SESSION" for offset, reply in replies.items() if offset <= 2):
+            tb.cover("first cycle an arm of a new session is accepted")
         status = await tb.command_wait(rm.SESSION_CMD_STATUS)
         state = await tb.read(rm.session_state(index))
         if status & REFUSED or state & 7 != rm.STATE_ACTIVE:

@@ -36,6 +36,8 @@ async def snapshot_at(tb, offset, results):
     if seen != expected:
         tb.error(f"commit point {commit - taken:+d} cycles from the snapshot cycle: SNAP_SND_NXT {seen:#x}, "
                  f"expected {expected:#x} ({'after' if expected == after else 'before'} the commit)")
+    elif commit == taken:
+        tb.cover("snapshot in the cycle snd_nxt changes")
     if await wait_done(tb, order) != rm.COMMITTED:
         tb.error(f"order ended {rm.outcome_name(order.outcome)}")
     await tb.quiesce()

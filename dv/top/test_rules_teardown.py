@@ -12,7 +12,7 @@ OFFSETS = (-2, -1, 0, 1, 2)
 OPS = ((rm.CMD_DRAIN, "drain", rm.STATE_DRAINING), (rm.CMD_FREEZE, "freeze", rm.STATE_FROZEN))
 
 
-async def case(tb, index, op, name, state, offset, results):
+async def case(tb, index, op, name, state, offset, results, reached):
     """offset is the order's commit point less the cycle in which the command takes effect."""
     order = tb.arm(index, 0, at=tb.cycle + 5)
     t = order.arm_cycle
@@ -44,6 +44,7 @@ async def case(tb, index, op, name, state, offset, results):
             tb.error(f"{label}: done {order.done_cycle - effect} cycles after the command took effect (limit 4)")
     elif outcome == rm.COMMITTED and order.frame.status != "good":
         tb.error(f"{label}: committed order's frame ended {order.frame.status}")
+    reached.add(offset)
     await tb.quiesce()
 
 
@@ -55,9 +56,13 @@ async def test_rules_teardown_at_commit(dut):
     results = {}
     index = 0
     for op, name, state in OPS:
+        reached = set()
         for offset in OFFSETS:
-            await case(tb, index, op, name, state, offset, results)
+            await case(tb, index, op, name, state, offset, results, reached)
             index += 1
+        # every commit point of the sweep, measured from the write's own handshake
+        if reached >= set(OFFSETS):
+            tb.cover(f"commit point against {name}")
     await tb.cycles(1000)
     for index in sessions:
         value = await tb.read(rm.session_state(index)) & 7

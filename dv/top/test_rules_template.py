@@ -52,6 +52,8 @@ async def command_during_order(tb, command, label, second=None):
     if not status & BUSY:
         tb.error(f"{label}: TMPL_STATUS {status:#x} right after the command while the order is armed, "
                  f"expected busy")
+    elif order.outcome == rm.COMMITTED:
+        tb.cover(f"{label} while an order holds the template")
     return order, status, done
 
 
@@ -93,6 +95,8 @@ async def test_rules_template_busy(dut):
     if order.second_written >= done:
         tb.error(f"the second command was written in cycle {order.second_written}, after the first showed done "
                  f"in cycle {done}, so it does not test a write while busy")
+    else:
+        tb.cover("command written while busy")
     if not await tb.read(rm.TMPL_VALID) & 1 << OTHER:
         tb.error(f"template {OTHER} invalid after an invalidate written while TMPL_STATUS was busy")
     other = await simple_order(tb, 0, OTHER)
