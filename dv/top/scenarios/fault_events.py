@@ -225,6 +225,8 @@ class FaultEvents:
             frozen = await tb.read(rm.FROZEN)
             if not frozen >> index & 1:
                 tb.error(f"FROZEN {frozen:#x} lacks session {index}")
+            else:
+                tb.cover("FROZEN bit")
             await tb.write(rm.FROZEN, 1 << index)
         tb.check_streams(sessions=(index,))
         await command(tb, rm.CMD_REMOVE, index)
