@@ -10,7 +10,7 @@ from scenarios.link import max_frame_cycles
 from scenarios.random_orders import header_options
 from scenarios.random_run import closing_checks
 from scenarios.template_traffic import (AckDrains, HostTraffic, MixedOrders, TemplateBank, TemplateCommands,
-                                        hold_cells, install_template_checks, random_shape)
+                                        hold_cells, install_template_checks, is_order_frame, random_shape)
 
 SESSIONS = range(12)
 BALLAST_SESSION = 12
@@ -25,6 +25,36 @@ SMALL_WINDOW = 700
 HOST_BOUND = 1024
 HOST_SLACK = 16
 FIRST_LENGTHS = (32, 64, 128, 129, 256, 384, 512, 200)
+BETWEEN_POINTS = {1: "host frame of 1 byte between orders", 1518: "host frame of 1518 bytes between orders"}
+
+
+class BetweenOrders:
+    """Host frames of the listed lengths that went out with an order frame right before and after them."""
+
+    def __init__(self, tb, host):
+        self.tb = tb
+        self.host = host
+        self.last = [None, None]
+        tb.on_tx_frame.append(self.on_frame)
+
+    def kind(self, frame, order):
+        # an order's own frame, not a retransmission or ACK whose start the bench first gave to it
+        if order is not None and order.frame is frame:
+            return "order"
+        if is_order_frame(frame.frame):
+            return None
+        number = len(self.host.seen) - 1
+        if frame.status == "good" and 0 <= number < len(self.host.sent) and \
+                frame.frame == self.host.sent[number].ljust(60, b"\0"):
+            return len(self.host.sent[number])
+        return None
+
+    def on_frame(self, frame, order):
+        kind = self.kind(frame, order)
+        before, middle = self.last
+        if kind == "order" and before == "order" and middle in BETWEEN_POINTS:
+            self.tb.cover(BETWEEN_POINTS[middle])
+        self.last = [middle, kind]
 
 
 def session_config(index):
@@ -55,6 +85,7 @@ async def random_templates(dut, name, speed_25g, accepted, seed, host_gap):
 
     strategy = MixedOrders(tb, bank, SESSIONS, accepted, late_stray_rate=0.08)
     host = HostTraffic(tb, host_gap, HOST_BOUND + max_frame_cycles(tb) + HOST_SLACK)
+    BetweenOrders(tb, host)
     drains = AckDrains(tb, strategy, keep=(BALLAST_SESSION,))
     tasks = [cocotb.start_soon(part.run()) for part in (commands, host, drains)]
     await strategy.run()

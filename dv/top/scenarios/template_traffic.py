@@ -203,6 +203,8 @@ class TemplateCommands:
         held = sorted({self.holder_kind(order) for order in holders})
         for kind in held:
             self.counts[f"{name} while an order of the template is {kind}"] += 1
+        if "armed" in held or "on the wire" in held:
+            tb.cover("template commands while an order of the template is armed or on the wire")
         self.counts[name] += 1
         await tb.write(rm.TMPL_CMD, op | index << 4 | line << 8)
         written = tb.cycle
