@@ -41,179 +41,6 @@ Targets and checks not met or not run
        the most, with every test module run again from random initial state
        and the engine's top level from three states. Its runs are already
        spread over every core.
-   * - Cover points that no test counts
-     - The test table names 166 cover points that their tests do not count
-       with ``tb.cover``, so ``make coverage`` reports them as missed
-       whether or not a test reaches them. They are the sweeps of the
-       directed tests (10G phases, cases of a corner), range ends that the
-       environment does not see in a frame, and receive PCS, fault, window
-       and register cases. Each needs a count in its test at the step that
-       reaches it. These are the points, by test module:
-
-       * ``test_abort_rearm: every position of the pattern at 10G``
-       * ``test_arm_after_abort_release: every position of the pattern at 10G``
-       * ``test_random_templates: template commands while an order of the template is armed or on the wire``,
-         ``test_random_templates: host frame of 1 byte between orders``,
-         ``test_random_templates: host frame of 1518 bytes between orders``
-       * ``test_host_bound_orders: host frame past its bound between orders, with a yield``,
-         ``test_host_bound_orders: host frame past its bound between orders, without a yield``
-       * ``test_link_after_abort: start right after an error block``,
-         ``test_link_after_abort: host frame after an error block``,
-         ``test_link_after_abort: host frame after a terminate``,
-         ``test_link_after_abort: 10G phase 0``,
-         ``test_link_after_abort: 10G phase 3``
-       * ``dv/top/test_random: plain frame, no VLAN and no timestamps``
-       * ``dv/top/test_random_10g: plain frame, no VLAN and no timestamps``
-       * ``test_random_faults: FROZEN bit``
-       * ``test_random_faults_10g: FROZEN bit``
-       * ``test_corner_abort_on_comp: all five 10G phases``,
-         ``test_corner_abort_on_comp: abort in every cycle of a take gap``
-       * ``test_corner_commit_abort: three 10G phases``
-       * ``test_corner_arm_after_abort: two 10G phases``,
-         ``test_corner_arm_after_abort: every position of the pattern for the abort``
-       * ``test_corner_early_late_word: two 10G phases``,
-         ``test_corner_early_late_word: early word with one late field``,
-         ``test_corner_early_late_word: early word with four late fields``
-       * ``test_corner_ack_retransmit: two 10G phases``,
-         ``test_corner_ack_retransmit: ACK before the retransmission ends``,
-         ``test_corner_ack_retransmit: ACK after the retransmission ends``
-       * ``test_corner_strobe_gap: all five 10G phases``,
-         ``test_corner_strobe_gap: late word in a cycle with a strobe``,
-         ``test_corner_strobe_gap: late word in a cycle without a strobe``
-       * ``test_corner_seq_wrap: two 10G phases``
-       * ``test_range_sessions: quota 512``,
-         ``test_range_sessions: POOL_FREE 0``,
-         ``test_range_sessions: POOL_FREE 512``,
-         ``test_range_sessions: order on session 31``,
-         ``test_range_sessions: order of template 15``,
-         ``test_range_sessions: 10G phase 3``,
-         ``test_range_sessions: 10G phase 4``
-       * ``test_range_mss: MSS 64``, ``test_range_mss: MSS 1460``,
-         ``test_range_mss: message exactly at the MSS``,
-         ``test_range_mss: 10G phase 0``
-       * ``test_range_window: send scale 0``,
-         ``test_range_window: send scale 14``,
-         ``test_range_window: receive scale 0``,
-         ``test_range_window: receive scale 14``,
-         ``test_range_window: snd_wnd past 2^16``,
-         ``test_range_window: snd_wnd past 2^24``,
-         ``test_range_window: snd_wnd past 2^30``,
-         ``test_range_window: 10G phase 1``,
-         ``test_range_window: rounded-down window at scale 14 after a drain``
-       * ``test_range_rto: RTO 20 us on the 1 us tick``,
-         ``test_range_rto: RTO backoff``,
-         ``test_range_rto: RTO back to its base``
-       * ``test_range_rto_max: RTO_MAX 2000000``,
-         ``test_range_rto_max: RTO_MAX 100``,
-         ``test_range_rto_max: base RTO 2000000``,
-         ``test_range_rto_max: base RTO above RTO_MAX``,
-         ``test_range_rto_max: 10G phase 1``
-       * ``test_range_layouts: retransmission in each layout``,
-         ``test_range_layouts: pure ACK in each layout``,
-         ``test_range_layouts: window update in each layout``,
-         ``test_range_layouts: 10G phase 4``
-       * ``test_range_messages: late field at byte 0``,
-         ``test_range_messages: late field ending as late as the compensation field allows``,
-         ``test_range_messages: one late field``,
-         ``test_range_messages: four late fields``,
-         ``test_range_messages: 10G phase 3``
-       * ``test_range_late: late field at the first payload byte at its deadline``,
-         ``test_range_late: late field at the last payload byte at its deadline``,
-         ``test_range_late: late field ending on the last byte``,
-         ``test_range_late: late field after the compensation field``,
-         ``test_range_late: 10G phase 2``, ``test_range_late: 10G phase 4``
-       * ``test_range_ack_bound: ACK bound under full order load``
-       * ``test_range_ack_bound_10g: ACK bound under full order load``,
-         ``test_range_ack_bound_10g: 10G phase 2``
-       * ``test_rxpcs_sequence: every state-table row but INIT``,
-         ``test_rxpcs_sequence: T followed by D``,
-         ``test_rxpcs_sequence: T followed by E``,
-         ``test_rxpcs_sequence: T followed by T``,
-         ``test_rxpcs_sequence: well-formed E block``,
-         ``test_rxpcs_sequence: malformed E block``
-       * ``test_rxpcs_lock: slip at once without lock``,
-         ``test_rxpcs_lock: window boundary``,
-         ``test_rxpcs_lock: untested headers``,
-         ``test_rxpcs_lock: 63 valid headers``,
-         ``test_rxpcs_lock: 64 valid headers``
-       * ``test_fault_local: window edge at column 127``,
-         ``test_fault_local: window edge at column 128``,
-         ``test_fault_local: ordered set in lane 0``,
-         ``test_fault_local: ordered set in lane 4``,
-         ``test_fault_local: each fault replacing the other``,
-         ``test_fault_local: time of the clear``,
-         ``test_fault_local: loss of lock``
-       * ``test_fault_hi_ber: BER count at the limit minus one``,
-         ``test_fault_hi_ber: BER count at the limit``,
-         ``test_fault_hi_ber: high BER clear at 10G``
-       * ``test_rx_dup_ack: 3 segments past a hole``,
-         ``test_rx_dup_ack: 6 segments past a hole``,
-         ``test_rx_dup_ack: 17 segments past a hole``,
-         ``test_rx_dup_ack: duplicate ACKs behind orders``,
-         ``test_rx_dup_ack: the limit of 15 duplicate ACKs``
-       * ``test_rx_dup_ack_window: drain below the threshold``,
-         ``test_rx_dup_ack_window: drain past the threshold``,
-         ``test_rx_dup_ack_window: order on the wire``,
-         ``test_rx_dup_ack_window: waiting update``,
-         ``test_rx_dup_ack_window: scale 0``,
-         ``test_rx_dup_ack_window: scale 14``
-       * ``test_rx_ooo_limit: held table full``,
-         ``test_rx_ooo_limit: segment dropped``,
-         ``test_rx_ooo_limit: room after a fill``
-       * ``test_rx_window_update: first-frame reference``,
-         ``test_rx_window_update: order frame as reference``,
-         ``test_rx_window_update: cut frame``,
-         ``test_rx_window_update: receive scale 4``
-       * ``test_rx_remove: two removes waiting at once``,
-         ``test_rx_remove: every command during the wait``
-       * ``test_fault_retransmit: committed cut``,
-         ``test_fault_retransmit: undecided cut``,
-         ``test_fault_retransmit: waiting committed order``
-       * ``test_fault_cut_recovery: committed cut behind unacknowledged data``,
-         ``test_fault_cut_recovery: undecided cut with data outstanding``
-       * ``test_fault_meets_commit: commit before the rise``,
-         ``test_fault_meets_commit: commit after the rise``,
-         ``test_fault_meets_commit: terminate before the rise``,
-         ``test_fault_meets_commit: terminate after the rise``,
-         ``test_fault_meets_commit: both 10G load phases``
-       * ``test_rules_rx: every freezing segment``,
-         ``test_rules_rx: freeze reason 0``,
-         ``test_rules_rx: freeze reason 3``,
-         ``test_rules_rx: freeze reason 4``,
-         ``test_rules_rx: freeze reason 5``,
-         ``test_rules_rx: freeze reason 6``,
-         ``test_rules_rx: freeze from DRAINED``
-       * ``test_rules_rx_data: front overlap``,
-         ``test_rules_rx_data: back overlap``,
-         ``test_rules_rx_data: overlap with a held segment``,
-         ``test_rules_rx_data: old data``,
-         ``test_rules_rx_data: out-of-window data``,
-         ``test_rules_rx_data: ts_recent rule``
-       * ``test_rules_tx: freeze at the expiry limit``,
-         ``test_rules_tx: expiry limit 0``,
-         ``test_rules_tx: RTO doubling to RTO_MAX``,
-         ``test_rules_tx: RTO back to its base``,
-         ``test_rules_tx: retransmission past its bound under full order load``
-       * ``test_rules_host: host frame of 1518 bytes``,
-         ``test_rules_host: host frame of 1519 bytes``,
-         ``test_rules_host: empty host frame``,
-         ``test_rules_host: pause inside a host frame``,
-         ``test_rules_host: host FIFO overflow``,
-         ``test_rules_host: host frame past its bound under full order load``
-       * ``test_host_short_10g: first word at every pattern offset``
-       * ``test_rules_regs: refused command``,
-         ``test_rules_regs: refused commit``,
-         ``test_rules_regs: edge descriptors``,
-         ``test_rules_regs: first cycle an arm of a new session is accepted``
-       * ``test_rules_snapshot: snapshot in the cycle snd_nxt changes``
-       * ``test_rules_ack_to_arm: ACK to arm latency for the window``,
-         ``test_rules_ack_to_arm: ACK to arm latency for the quota``
-       * ``test_rules_teardown: commit point against drain``,
-         ``test_rules_teardown: commit point against freeze``
-       * ``test_rules_template: write line while an order holds the template``,
-         ``test_rules_template: commit while an order holds the template``,
-         ``test_rules_template: invalidate while an order holds the template``,
-         ``test_rules_template: command written while busy``
    * - Pool proof time under load
      - The bounded ``tx_pool_whole`` task of ``make formal`` takes about
        400 to 500 s alone. With the machine at a load of 25 to 30 it did

@@ -1230,14 +1230,12 @@ all, so checkers keep sampled values in flops or in packed copies.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage JOBS=2 TESTS="dv/unit/* dv/top"``,
-the engine's folders alone, on the design with the mends for short host
-frames at 10G, an order armed beside a dropped order, a line written into a
-valid template, the abort release in the arm's checks and the arbiter's host
-age, with assertions on. All 850 test runs passed: 195 unit tests from zero
-and again from random seed 1, and 115 top-level tests in 66 modules from zero
-and on each of three random initial states. The run took 90 minutes with two
-jobs on eight cores shared with other work. ``make coverage`` prints the same
+The figures below are from one ``make coverage JOBS=6`` of both blocks on
+this design, with assertions on. Every engine run passed: 195 unit tests from
+zero and again from random seed 1, and 125 top-level tests in 71 modules from
+zero and on each of three random initial states (500 top-level runs). The
+whole run, the feed handler's folders included, took 56 minutes with six jobs
+on eight cores. ``make coverage`` prints the same
 figures per RTL file. The lowest files are ``gft_pcs_tx``, ``gft_mac_tx`` and
 ``gft_crc32_pkg``, whose functions only fill constant tables (see below).
 
@@ -1267,17 +1265,12 @@ figures per RTL file. The lowest files are ``gft_pcs_tx``, ``gft_mac_tx`` and
      - 4,824 of 4,891 (98.6 %)
      - 1,402 of 1,422 (98.6 %)
 
-Of the 344 engine cover points, 178 were hit and 166 were missed, every one
-of them a point that its test does not count (see Cover points). The known
-issues name all 166, so the report passed. The mended units reach 100 % of
-lines and branches (``gft_tx_fetch``, ``gft_tx_frame_control``,
-``gft_tcp_tx_arm``), 100 % of lines and 99.0 % of branches
-(``gft_regs_file``), 99.0 % of lines and 100 % of branches
+All 354 engine cover points of the test table were hit. The mended units
+reach 100 % of lines and branches (``gft_tx_fetch``,
+``gft_tx_frame_control``, ``gft_tcp_tx_arm``), 100 % of lines and 99.0 % of
+branches (``gft_regs_file``), 99.0 % of lines and 100 % of branches
 (``gft_tx_template``) and 98.8 % of lines and 93.9 % of branches
 (``gft_tx_arb``, the same lines and branches missed as before its change).
-The feed handler's folders were not part of this run, and neither were the
-five ``test_bound_yield_*`` modules, which came later. Their ten cover points
-have not been judged by a coverage run yet.
 
 Exclusions
 ~~~~~~~~~~
@@ -1347,10 +1340,10 @@ place.
 
 Every point of the test table above has a row in
 ``dv/coverage/cover_points.csv``. A row takes the name under which the
-environment or the test counts the point. Where nothing counts it yet, the
-row keeps the words of the test table, the report shows it as missed, and the
-known issues list it until its test counts it. The report prints each point
-with its hits or as missed.
+environment or the test counts the point. A test counts a point at the step
+that reaches it, after that step's own check, and a sweep (every 10G phase,
+every position of the request pattern) once all of its cases were reached.
+The report prints each point with its hits or as missed.
 
 .. csv-table::
    :file: ../dv/coverage/cover_points.csv

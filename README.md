@@ -114,19 +114,19 @@ the simulator; each figure is printed by its test):
 | Skew, 25G, B 10 µs behind A at full load, 1% of packets lost on A alone | every lost packet filled from B, no request | 8 of 8 lost packets filled from B, 0 requests | `make test` (`test_targets.test_skew_25g`) |
 | Random run, 25G, 8 feeds, random loss and FCS errors per line, skew, heartbeats, server answers with other boundaries and lost answers | at least 20,000 packets per line; stream equals the exchange's with gap markers exactly where nothing delivered; store empty at the end | 20,009 and 20,034 packets, 49,869 messages, 108 cancelled packets, 513 requests, 761 answers, no gap marker needed, store empty | `make test` (`test_random.test_random_25g`) |
 | Worst setup slack, whole feed handler, ASAP7 slow corner, 2.56 ns | 0 ps | +788.0 ps, 0 failing endpoints, 217,390 cells, 8 one-port and 14 register-file macros | `make synth-feed` |
-| Line and branch coverage of `rtl/feed`, checkers excluded | 90% each, and every cover point of the test plan | 98.8% of lines (2,591 of 2,623), 98.4% of branches (846 of 860), 450 runs with assertions on, every folder also from one random initial state, 446 passed and the 4 runs of the two latency tests failed as known issues; 49 of 50 cover points hit (the 23 checker points and 26 of the test plan's 27, the full-store refusal missed, see known issues) | `make coverage` (feed folders) |
+| Line and branch coverage of `rtl/feed`, checkers excluded | 90% each, and every cover point of the test plan | 98.8% of lines (2,643 of 2,675), 98.8% of branches (879 of 890), assertions on, every folder also from one random initial state, every run passed but the 4 runs of the two latency tests (known issues); 49 of 50 cover points hit (the full-store refusal missed, see known issues) | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 38 rows (30 drawn, 8 at the lines of the decision-unit, output and store mends), every row applied: 38 killed, none waived | `make mutants` |
 | Store cells never lost or duplicated, 8 cells | proof | bounded at 15 to 16 cycles, the reader's properties at 18, 5 of 5 feed_store tasks pass (see known issues) | `make formal` |
 | Route and link model, decision-pipeline model | pass | route model at one and two server answers, 381,340 and 908,843 states; pipeline model in three configurations, 662,506, 196,769 and 1,164,696 states, no error (the last one went past the target's limit of 600 s on a loaded machine and was run again alone, see the known issues) | `make model` |
 
-`make test` runs 225 feed tests, 111 in the 8 unit folders and 114 in the 26
-top-level modules. In the last run 223 passed and the two latency tests failed
-as known issues. The coverage and proof rows were measured on the merged
-design with the line queues, the host-command flush and the session-end
-marker from a timer event, before three later mends of the decision unit (the
-lost mark of a store refusal, LEARN on packets still being stored and host
-commands merged per feed), the coverage row with the feed folders alone. The
-mutant and synthesis rows were measured after those mends.
+`make test` runs 249 feed tests, 122 in the 8 unit folders and 127 in the 32
+top-level modules. In the last run 247 passed and the two latency tests failed
+as known issues. The proof rows were measured on the merged design with the
+line queues, the host-command flush and the session-end marker from a timer
+event, before three later mends of the decision unit (the lost mark of a
+store refusal, LEARN on packets still being stored and host commands merged
+per feed), which the proofs do not reach. The other rows come from this
+design.
 
 ## Engine documents
 
@@ -168,13 +168,13 @@ tools behind each step and their versions are in
 | Arm to start block taken, idle line, 25G | 3 cycles | 2 cycles | `make test` (`test_latency`) |
 | Arm to start block, 10G, after the first slot at or after the arm | 3 cycles | 3 cycles at most, all five phases | `make test` (`test_latency`) |
 | Late word to its block on the interface | 2 cycles | 2 cycles, both speeds | `make test` (`test_latency`) |
-| Line fill, 32 sessions of 128-byte orders, 10 µs round trip, 25G | 95% | 98.97%, no retransmission, orders on all 32 sessions | `make test` (`test_throughput`) |
-| Random run of 5,000 arms, 30% aborts, 25G | no accepted aborted frame, no gap or duplicate | 5,000 accepted over 32 sessions, none refused, 1,500 given an abort, 3,603 committed, 1,018 arms in or up to two cycles after an abort cycle, no aborted frame accepted by the peer, no gap or duplicate, tshark clean, pool back to 512 cells | `make test` (`test_random`) |
-| Random run of 1,000 arms, 30% aborts, 10G | as at 25G | 1,000 accepted, none refused, 717 committed, no aborted frame accepted, no gap or duplicate | `make test` (`test_random_10g`) |
-| Random runs with link faults, slips, high BER, drains, freezes and removes | as above, every outcome | 25G: 1,500 accepted, 1,052 committed, every outcome seen; 10G: 400 accepted, 274 committed; cut committed frames reach the peer once, pool back to 512 cells | `make test` (`test_random_faults`, `test_random_faults_10g`) |
-| Longest ACK wait while orders fill the line and the peer sends data on every session | `ACK_BOUND` plus one frame | 297 cycles at 25G and 338 at 10G with `ACK_BOUND` 256, none late | `make test` (`test_range_ack_bound`) |
+| Line fill, 32 sessions of 128-byte orders, 10 µs round trip, 25G | 95% | 99.05%, no retransmission, orders on all 32 sessions | `make test` (`test_throughput`) |
+| Random run of 5,000 arms, 30% aborts, 25G | no accepted aborted frame, no gap or duplicate | 5,000 accepted over 32 sessions, none refused, 1,500 given an abort, 3,608 committed, 1,024 arms in or up to two cycles after an abort cycle, no aborted frame accepted by the peer, no gap or duplicate, tshark clean, pool back to 512 cells | `make test` (`test_random`) |
+| Random run of 1,000 arms, 30% aborts, 10G | as at 25G | 1,000 accepted, none refused, 721 committed, no aborted frame accepted, no gap or duplicate | `make test` (`test_random_10g`) |
+| Random runs with link faults, slips, high BER, drains, freezes and removes | as above, every outcome | 25G: 1,500 accepted, 1,059 committed, every outcome seen; 10G: 400 accepted, 272 committed; cut committed frames reach the peer once, pool back to 512 cells | `make test` (`test_random_faults`, `test_random_faults_10g`) |
+| Longest ACK wait while orders fill the line and the peer sends data on every session | `ACK_BOUND` plus one frame | 299 cycles at 25G and 340 at 10G with `ACK_BOUND` 256, none late | `make test` (`test_range_ack_bound`) |
 | Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns, 50 ps setup uncertainty | 0 ps | +401.5 ps, 0 failing endpoints, 291,456 cells (built for speed) | `make synth` |
-| Line and branch coverage, checkers and RAM models excluded | 90% each, and every cover point of the test plan | 98.6% of lines (4,824 of 4,891), 98.6% of branches (1,402 of 1,422), all 850 runs passed with assertions on, every unit folder also from one random initial state and the top level from three; 178 of 344 cover points hit, the other 166 not counted by their tests (missed, see known issues); the five `test_bound_yield_*` modules came later and were not in the run | `make coverage` |
+| Line and branch coverage, checkers and RAM models excluded | 90% each, and every cover point of the test plan | 98.6% of lines (4,824 of 4,891), 98.6% of branches (1,402 of 1,422), every run passed with assertions on, every unit folder also from one random initial state and the top level from three; 354 of 354 cover points hit | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 44 rows (30 drawn, 14 at the mended transmit lines), every row applied: 43 killed, 1 proved equivalent (M20), none waived | `make mutants` |
 | Formal proofs | pass | 7 engine tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells; 6 passed in one run at a load of 25 to 30, where the bounded pool task hit its 30-minute limit, and it passed in 403 s run again alone | `make formal` |
 | Elaboration of the whole engine | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` |
@@ -182,16 +182,18 @@ tools behind each step and their versions are in
 | Units laid out with every net routed, no DRC, no negative slack at either corner, routed netlist equal | every unit | 20 of 22 units meet every check and all 22 are equal to their RTL; the pool misses setup by 55.7 ps and has 45,651 cells, past 40,000, and the header unit misses setup by 53.2 ps and hold by 2.3 ps, see Layout | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed in 923 cycles on the 291,456-cell netlist of `make synth`, control outputs known from reset | `make gate` |
 
-`make test` runs 288 engine tests, 185 in the 14 unit folders and 103 in the
-58 top-level modules, and all 288 passed in the last run. `make coverage` runs
+`make test` runs 320 engine tests, 195 in the 14 unit folders and 125 in the
+71 top-level modules, and all 320 passed in the last run. `make coverage` runs
 the same tests under Verilator with assertions on, every unit folder again
-from one random initial state and the top level from three. The rows of
-`make coverage`, `make mutants`, `make formal` and `make elab` come from runs
-of those targets for the engine alone on the design with the transmit mends,
-described in the test plan (Coverage), the mutation run and the formal proofs
-documents. The other figures above are from the last `.ci/run` on a clean
-clone, which ran both blocks' lint, tests, elaboration, coverage, proofs and
-mutants in 50 minutes on eight cores, past the 30 minutes that CI aims at.
+from one random initial state and the top level from three. The test and
+coverage rows come from runs of `make test` and `make coverage` of both blocks
+on this design. The rows of `make mutants`, `make formal` and `make elab` come
+from runs of those targets for the engine alone, on the design with the
+transmit mends and for the mutants also the arbiter's host age, described in
+the mutation run and the formal proofs documents. The last `.ci/run` on a
+clean clone before this round of changes ran both blocks' lint, tests,
+elaboration, coverage, proofs and mutants in 50 minutes on eight cores, past
+the 30 minutes that CI aims at.
 
 ## Status
 
