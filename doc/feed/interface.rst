@@ -393,18 +393,27 @@ Session end
 
 A good session-end packet (count 0xFFFF) puts the feed in its ended state,
 sends a session-end marker with the packet's sequence number
-(``DECIDE_SESSION_END``) and raises ``IRQ_STATUS.SESSION_END``. The feed takes
-no more packets until the host enables it again.
+(``DECIDE_SESSION_END``) and raises ``IRQ_STATUS.SESSION_END``. Once the
+marker is sent, the feed takes no more packets until the host enables it
+again.
 
 Every message below the session end's sequence number is delivered or covered
-by a gap marker before the session-end marker. A packet being cut through and
-a front chain finish first, and an open gap, like any messages still missing
-just below the end, is declared lost at once without a request, so its gap
-marker comes ahead of the held chain above it. For example, with messages 1
-and 2 delivered, [3, +2) lost and [5, +2) held, a session end at 7 gives a gap
-marker for 3 and 4, messages 5 and 6, and the session-end marker. A packet
-that is stored only after the marker is freed. A feed that is still learning
-sends the marker alone. A host command waits until the marker has been sent.
+by a gap marker before the session-end marker. Until the marker is sent, the
+feed still takes data packets that end at or below the end's sequence number,
+from either line or from the server, and the messages missing below the end
+form a gap that waits, is requested and is declared lost by the rules of
+Gaps and requests like any other. The marker follows as soon as nothing below
+the end is missing. For example, with messages 1 and 2 delivered and [3, +2)
+and [5, +2) lost on line A, a session end at 7 on line A opens the gap
+[3, 7). Line B's copies of [3, +2) and [5, +2) that come within ``GAP_WAIT``
+are delivered as messages 3 to 6 and the marker follows them. If neither line
+brings them, a request for [3, +4) goes to the server after ``GAP_WAIT``, and
+only when the last request's wait ends without progress does a gap marker
+for 3 to 6 come ahead of the session-end marker. A data packet that reaches
+past the end's sequence number, a heartbeat and a second copy of the session
+end are dropped (``DECIDE_DISABLED``). A packet that is stored only after the
+marker is freed. A feed that is still learning sends the marker alone. A
+host command waits until the marker has been sent.
 
 Host commands
 -------------
