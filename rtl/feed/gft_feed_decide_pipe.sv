@@ -199,6 +199,7 @@ module gft_feed_decide_pipe
     s2_compare.standby_end_lt_held_end   = state.standby_end < state.held_end;
     s2_compare.heartbeat_lt_seq          = state.heartbeat_end < seq;
     s2_compare.seq_lt_heartbeat          = seq < state.heartbeat_end;
+    s2_compare.end_le_heartbeat          = seq_end <= state.heartbeat_end;
     s2_compare.expected_lt_heartbeat     = state.expected < state.heartbeat_end;
     s2_compare.claim_end_lt_heartbeat    = state.claim_end < state.heartbeat_end;
     s2_compare.front_end_lt_heartbeat    = state.front_end < state.heartbeat_end;
@@ -249,7 +250,8 @@ module gft_feed_decide_pipe
     logic                                   progress;
     logic                                   progress_closes;
     logic                                   declare_lost;
-    logic                                   drain;
+    logic                                   end_taken;
+    logic                                   end_empty;
     logic                                   send_end;
     logic                                   join_reach;
     logic            [  GFT_FEED_SEQ_W-1:0] join_end;
@@ -296,13 +298,17 @@ module gft_feed_decide_pipe
     progress = 1'b0;
     progress_closes = 1'b0;
     declare_lost = 1'b0;
-    drain = 1'b0;
     send_end = 1'b0;
     join_reach = 1'b0;
     join_end = state.front_end;
     front_kept = 1'b0;
     heartbeat_above = compare.expected_lt_heartbeat;
     words = GFT_FEED_WORDS_W'((32'(event_in.length) + 32'd7) >> 3);
+    // Before the session-end marker a data packet below the end still
+    // counts, and the marker goes once nothing below the end is missing
+    end_taken = state.end_due && !state.learning && event_in.pkt_kind == GFT_FEED_PKT_DATA
+        && compare.end_le_heartbeat;
+    end_empty = state.end_due && !state.held.valid && (compare.gap_end_le_claim_end || state.learning);
     request_count = (s3_gap_count_q > GFT_FEED_SEQ_W'(regs_decide_cfg.request_max))
         ? regs_decide_cfg.request_max : s3_gap_count_q[GFT_FEED_COUNT_W-1:0];
 
@@ -325,7 +331,7 @@ module gft_feed_decide_pipe
             record.ignore                  = 1'b1;
             mismatch                       = 1'b1;
             events.decide_session_mismatch = 1'b1;
-          end else if (!state.enabled || state.ended) begin
+          end else if (!state.enabled || (state.ended && !end_taken)) begin
             record.ignore          = 1'b1;
             events.decide_disabled = 1'b1;
           end else if (event_in.pkt_kind == GFT_FEED_PKT_DATA) begin
@@ -436,13 +442,13 @@ module gft_feed_decide_pipe
               next_state.heartbeat_end  = event_in.seq;
               heartbeat_above           = !compare.seq_le_expected;
 
-              // An open gap now runs to the end, held start permitting. The
-              // marker itself always goes from a later timer event, so that
-              // this verdict never waits for room in the output queue while
-              // the line's next records pile up behind it.
+              // An open gap now runs to the end, held start permitting, and
+              // keeps its wait. The marker itself always goes from a later
+              // timer event, so that this verdict never waits for room in the
+              // output queue while the line's next records pile up behind it.
               if (state.gap != GFT_FEED_GAP_NONE) begin
                 next_state.gap_end = event_in.seq;
-                timer_load         = 1'b1;
+                timer_load         = !state.held.valid && (compare.seq_le_expected || state.learning);
               end
             end
           end
@@ -534,8 +540,8 @@ module gft_feed_decide_pipe
         DECIDE_EV_TIMER: begin
           if (state.gap != GFT_FEED_GAP_NONE && s3_timer_zero_q && !state.in_flight
               && !state.front.valid) begin
-            if (state.end_due) begin
-              drain = 1'b1;
+            if (end_empty) begin
+              send_end = 1'b1;
             end else if ((state.gap == GFT_FEED_GAP_WAIT && regs_decide_cfg.request_tries != '0)
                 || (state.gap == GFT_FEED_GAP_REQUEST && state.tries < regs_decide_cfg.request_tries)) begin
               request.valid = 1'b1;
@@ -556,13 +562,12 @@ module gft_feed_decide_pipe
         end
 
         // Store refusal while a gap was open. A packet routed just before may
-        // have closed the gap for a time, and the mark then waits.
+        // have closed the gap for a time, and the mark then waits. The empty
+        // gap before a session-end marker has nothing to lose.
         DECIDE_EV_LOST: begin
-          drain = state.end_due && state.gap != GFT_FEED_GAP_NONE && !state.in_flight
-              && !state.front.valid;
-          declare_lost = !state.end_due && state.gap != GFT_FEED_GAP_NONE && !state.in_flight
-              && !state.front.valid;
-          done_retry = state.gap != GFT_FEED_GAP_NONE && !declare_lost && !drain;
+          declare_lost = state.gap != GFT_FEED_GAP_NONE && !state.in_flight && !state.front.valid
+              && !end_empty;
+          done_retry = state.gap != GFT_FEED_GAP_NONE && (state.in_flight || state.front.valid);
         end
 
         // Host commands, once nothing of the feed is in flight and no end
@@ -601,15 +606,6 @@ module gft_feed_decide_pipe
 
         default: ;
       endcase
-
-      // Session end drain: the gap below the end is lost at once, then the marker
-      if (drain) begin
-        if (!state.held.valid && (compare.gap_end_le_claim_end || state.learning)) begin
-          send_end = 1'b1;
-        end else begin
-          declare_lost = 1'b1;
-        end
-      end
 
       if (send_end) begin
         out_end.valid            = 1'b1;
@@ -695,8 +691,8 @@ module gft_feed_decide_pipe
         if (next_state.held.valid) next_state.gap_end = next_state.held_start;
       end
 
-      // After a session end no gap waits
-      if (next_state.end_due) timer_load_value = '0;
+      // The empty gap at a session end only waits for its marker
+      if (next_state.end_due && !next_state.held.valid && !heartbeat_above) timer_load_value = '0;
     end
   end
 

@@ -112,6 +112,7 @@ package gft_feed_decide_pkg;
     logic standby_end_lt_held_end;
     logic heartbeat_lt_seq;
     logic seq_lt_heartbeat;
+    logic end_le_heartbeat;
     logic expected_lt_heartbeat;
     logic claim_end_lt_heartbeat;
     logic front_end_lt_heartbeat;
