@@ -14,7 +14,9 @@ commands that a top-level test found once the units were built. The fixes of
 DP-3 and HC-1 change the architecture. Decisions on one feed are two cycles
 apart, and a host command flushes the output unit. These two changes then got
 the same review, and rows HC-2 to HC-4 are its findings, each with a unit
-test that failed before its fix. Top-level
+test that failed before its fix. Row SE-1 is a fault of the plan's session
+end, which stopped the feed at once, found after the design was built.
+Top-level
 tests are in ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
 
 .. list-table::
@@ -236,3 +238,20 @@ tests are in ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
        decides it, so a learned packet that is cut through or stored makes
        no difference.
      - Unit test ``test_decide_commands.test_learn_frees_packet_being_stored``
+   * - SE-1
+     - One feed, ``GAP_WAIT`` longer than the skew. Line A carries [1, +2)
+       and the session end at 7, line B 60 cycles behind carries [1, +2),
+       [3, +2), [5, +2) and its copy of the end. The plan ends the feed at
+       the end's packet, so the gap [3, 7) is declared lost at once with no
+       wait and no request, and B's copies of [3, +2) and [5, +2) are
+       dropped. With the same messages lost on both lines no request goes
+       to the server. Messages that a line or the server still brings get
+       a gap marker.
+     - high
+     - Until the session-end marker is sent, the feed takes data packets
+       that end at or below the end's sequence number, and the gap below
+       the end waits ``GAP_WAIT``, is requested and is declared lost like
+       any other gap. The marker follows once nothing below the end is
+       missing.
+     - Top-level ``test_end_skew`` and ``test_end_request``, unit tests in
+       ``test_decide``
