@@ -317,6 +317,23 @@ on the gap timers.
      - A session end on both lines: ``FEED_STATE`` shows ``ENDED`` and not
        ``ENABLED``, since an ended feed takes no packets, and ``ENABLE``
        gives 0x1.
+   * - ``test_end_request``
+     - Feed 0 sends [1, +2) on both lines, loses [3, +2) and [5, +2) on both
+       and ends its session at 7, B 60 cycles behind A. With a server that
+       answers, one request for [3, +4) goes out on ``REQUEST.LINE`` one
+       ``GAP_WAIT`` after the session end, with every field the request rules
+       give, and the answer's messages 3 to 6 come ahead of the session-end
+       marker. With a silent server three requests go out on alternating
+       lines ``REQUEST_WAIT`` apart, then one gap marker for 3 to 6 and the
+       session-end marker. Further runs answer only the retry (at 10G with an
+       802.1Q tag), cut the request with ``REQUEST_MAX`` 3 so that [6, +1) is
+       asked for one ``GAP_WAIT`` after the first answer, set
+       ``REQUEST.TRIES`` to 0 so that the gap marker comes when ``GAP_WAIT``
+       ends, and write ``DISABLE`` while the gap waits, which must keep
+       ``COMMAND_PENDING`` set until the session-end marker. Each run reads
+       ``FEED_STATE`` during the wait and after the marker (``ENDED``
+       alone), the counters and the interrupts. A wait may end one tick
+       early.
 
 The four stress modules share their end checks. The walk above runs on every
 feed. A jump of a host command is taken only where the stream leaves its own
@@ -382,6 +399,10 @@ Cover points
      - ``test_heartbeat``, ``test_random``
    * - Session mismatch, session end
      - ``test_session``
+   * - Gap below a session end filled by an answer, on the second try or
+       in parts, lost after every try or with no tries, and a host command
+       held until the session-end marker
+     - ``test_end_request``
    * - Malformed packet
      - ``test_malformed`` (``OUT_MALFORMED``)
    * - Every host command in mid-traffic
