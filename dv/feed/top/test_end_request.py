@@ -84,8 +84,7 @@ async def watch_gap(bench, tries_seen):
     if not opened:
         return
     await bench.cycles(SETTLE)
-    expect(bench, not bench.requests, f"request in cycle {bench.requests[0]['cycle'] if bench.requests else 0} "
-                                      f"right after the session end")
+    expect(bench, not bench.requests, f"{len(bench.requests)} requests within {SETTLE} cycles of the session end")
     state, gap, tries, expected, gap_end = await read_state(bench)
     bench.record(state_at_end=hex(state))
     expect(bench, state & regs.STATE_ENDED, f"FEED_STATE {state:#x} without ENDED after the session end")
