@@ -10,8 +10,13 @@ FEED = 0
 A = 0
 B = 1
 LINE_NAMES = "AB"
+# The leading line's first copy is due in cycle 645, or 50 cycles after the bring-up where that ends
+# later (it does at both speeds), and every other copy is placed from there.
 START = 645
 SKEW = 60
+# With the held packet on the leading line its end comes later, so the line behind is placed further
+# back so that the end still finds the gap open.
+HELD_SKEW = {True: 120, False: 240}
 SIZES = [60, 60]
 END_SEQ = 7
 DECIDE_SLACK = 20
@@ -177,11 +182,11 @@ async def check_ended(bench, board, summary, counters, drops, feed_packets, stre
 
 
 async def run_skew(dut, speed_25g, lead, held=False):
-    """The end comes on the leading line just after its losses; the line 60 cycles behind fills them.
+    """The end comes on the leading line just after its losses, and the line behind fills them.
 
     Without held, the leading line carries [1, +2) and the end from the start cycle, and the line
-    behind [1, +2), [3, +2), [5, +2) and its copy of the end. With held, the leading line also
-    carries [5, +2), which waits as the held chain above the loss of [3, +2).
+    60 cycles behind [1, +2), [3, +2), [5, +2) and its copy of the end. With held, the leading line
+    also carries [5, +2), which waits as the held chain above the loss of [3, +2).
     """
     behind = 1 - lead
     tag = f"{'held_' if held else ''}{LINE_NAMES[lead].lower()}_lead"
@@ -193,8 +198,12 @@ async def run_skew(dut, speed_25g, lead, held=False):
     if held:
         lines.send(lead, packets[2])
     end_copy = lines.send(lead, end)
-    behind_copies = [lines.send(behind, packet, SKEW) for packet in packets + [end]]
-    if not held:
+    skew = HELD_SKEW[speed_25g] if held else SKEW
+    behind_copies = [lines.send(behind, packet, skew) for packet in packets + [end]]
+    if held:
+        await read_waiting(bench, board, end_copy, behind_copies[1], waiting_state() | regs.STATE_HELD, 5,
+                           expected=3)
+    else:
         await read_waiting(bench, board, end_copy, behind_copies[1], waiting_state(), END_SEQ)
     await wait_marker(bench, board)
     summary, counters = await finish(bench, board, feeds=[FEED])
