@@ -317,6 +317,23 @@ on the gap timers.
      - A session end on both lines: ``FEED_STATE`` shows ``ENDED`` and not
        ``ENABLED``, since an ended feed takes no packets, and ``ENABLE``
        gives 0x1.
+   * - ``test_end_skew``
+     - One line of feed 0 loses [3, +2) and [5, +2) and then brings the
+       session end at 7, while the other line carries every copy 60 cycles
+       behind, with A or B leading. In a third input A also carries
+       [5, +2), held above its loss, and B runs 120 cycles behind (240 at
+       10G) so that the end still finds the gap open. ``GAP_WAIT`` is 800
+       cycles. While the gap waits, ``FEED_STATE`` shows ``ENDED`` and the
+       gap waiting, and ``FEED_GAP_END`` the end or the held start. Then
+       messages 1 to 6 come out, the lost ones after their copies from the
+       line behind, and the session-end marker follows with no gap marker
+       and no request. The gap opens and fills, and the feed reads 0x2 with
+       ``FEED_EXPECTED`` 7 and only ``SESSION_END`` among the interrupts.
+       Before the last packet below the end, B's copies that reach past it
+       ([5, +3) and [7, +2)), a heartbeat and B's copy of the end count
+       ``DECIDE_DISABLED``. After the marker a line copy and a server answer
+       below the end also count there, and after ``ENABLE`` the feed reads
+       0x1, a copy below 7 is a duplicate and the next packet is delivered.
 
 The four stress modules share their end checks. The walk above runs on every
 feed. A jump of a host command is taken only where the stream leaves its own
@@ -393,6 +410,12 @@ Cover points
    * - Held chain made the front chain, copy freed inside the range in
        flight, front chain extended above ``expected``
      - ``test_rm_cases``
+   * - Session end over a loss on one line, filled from the other line,
+       with and without a held chain
+     - ``test_end_skew``
+   * - Copies past a session end, a heartbeat and a second end dropped
+       before its marker, a copy dropped after it, ``ENABLE`` after the end
+     - ``test_end_skew`` (``DECIDE_DISABLED``)
 
 The testbench counts these points while the tests run and writes the counts
 beside each test's results, one name per point and case (for example
@@ -402,5 +425,5 @@ table above, and make coverage fails on a point that this module did not hit
 unless the known issues name it. A point shown by a counter is hit when the
 counter has moved by the end of the test. A heartbeat was above ``expected``
 when the message just below it was delivered or marked lost more than 200
-cycles after the heartbeat's good copy ended. The route-model cases count
-when their test ends with no error.
+cycles after the heartbeat's good copy ended. The route-model and end-skew cases
+count when their test ends with no error.
