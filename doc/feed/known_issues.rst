@@ -261,6 +261,12 @@ Features not built and weaknesses
        new session of the exchange starts its own numbering. The feed
        reads the session end's sequence number (test_end_state), which the
        stress checks require.
+   * - ``ENABLED`` while a session end waits for its marker
+     - The specification sets ``ENABLED`` while the feed takes packets, and
+       between a session end and its marker the feed still takes data
+       packets below the end. The feed reads ``ENDED`` with ``ENABLED``
+       clear in that time (0x102 with the gap waiting, in
+       test_end_skew). The test leaves ``ENABLED`` out of that check.
    * - Session end just after a loss on one line
      - A session end declares the gap below it lost at once, without the
        wait for the other line. When line A loses the last packets before
