@@ -264,6 +264,12 @@ Features not built and weaknesses
        new session of the exchange starts its own numbering. The feed
        reads the session end's sequence number (test_end_state), which the
        stress checks require.
+   * - ``ENABLED`` while a session end waits for its marker
+     - The specification sets ``ENABLED`` while the feed takes packets, and
+       between a session end and its marker the feed still takes data
+       packets below the end. The feed reads ``ENDED`` with ``ENABLED``
+       clear in that time (0x102 with the gap waiting, in
+       test_end_skew). The test leaves ``ENABLED`` out of that check.
    * - Checker coverage of the queues, bypass and flush
      - ``gft_feed_decide_checker`` asserts the interlock, the record limits
        and the queue room, but not that stage 1 took the entry that stage 3
