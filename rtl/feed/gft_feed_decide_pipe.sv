@@ -305,9 +305,11 @@ module gft_feed_decide_pipe
     heartbeat_above = compare.expected_lt_heartbeat;
     words = GFT_FEED_WORDS_W'((32'(event_in.length) + 32'd7) >> 3);
     // Before the session-end marker a data packet below the end still
-    // counts, and the marker goes once nothing below the end is missing
-    end_taken = state.end_due && !state.learning && event_in.pkt_kind == GFT_FEED_PKT_DATA
-        && compare.end_le_heartbeat;
+    // counts, and the marker goes once nothing below the end is missing. A
+    // learning feed owes nothing below the end only while it could still
+    // learn, so a packet behind its learned packet in flight counts.
+    end_taken = state.end_due && !(state.learning && !state.in_flight)
+        && event_in.pkt_kind == GFT_FEED_PKT_DATA && compare.end_le_heartbeat;
     end_empty = state.end_due && !state.held.valid && (compare.gap_end_le_claim_end || state.learning);
     request_count = (s3_gap_count_q > GFT_FEED_SEQ_W'(regs_decide_cfg.request_max))
         ? regs_decide_cfg.request_max : s3_gap_count_q[GFT_FEED_COUNT_W-1:0];
@@ -448,7 +450,8 @@ module gft_feed_decide_pipe
               // output queue while the line's next records pile up behind it.
               if (state.gap != GFT_FEED_GAP_NONE) begin
                 next_state.gap_end = event_in.seq;
-                timer_load         = !state.held.valid && (compare.seq_le_expected || state.learning);
+                timer_load         = !state.held.valid
+                    && (compare.seq_le_expected || (state.learning && !state.in_flight));
               end
             end
           end
