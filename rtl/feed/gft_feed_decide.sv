@@ -702,11 +702,17 @@ module gft_feed_decide
       end
     end
 
-    // Readback
+    // Readback. An ended feed still takes packets below the end until its
+    // marker is sent.
+    logic takes_packets;
+
+    assign takes_packets = feed_table[feed].enabled
+        && (!feed_table[feed].ended || feed_table[feed].end_due);
+
     always_comb begin
       decide_regs_state[feed]                 = '0;
       decide_regs_state[feed].mismatch        = mismatch_q[feed];
-      decide_regs_state[feed].enabled         = feed_table[feed].enabled && !feed_table[feed].ended;
+      decide_regs_state[feed].enabled         = takes_packets;
       decide_regs_state[feed].ended           = feed_table[feed].ended;
       decide_regs_state[feed].learning        = feed_table[feed].learning;
       decide_regs_state[feed].command_pending = command_pending_q[feed] || waiting_valid_q[feed];
