@@ -152,7 +152,11 @@ class RuleModel:
             record.ignore = True
             self.count("decide_session_mismatch")
             return result
-        if not state.enabled or state.ended:
+        # Until its marker is sent an ended feed takes data packets below the end, unless it
+        # could still learn from them
+        end_taken = (state.end_due and not (state.learning and not state.in_flight)
+                     and kind == DATA and end <= state.heartbeat_end)
+        if not state.enabled or (state.ended and not end_taken):
             record.ignore = True
             self.count("decide_disabled")
             return result
@@ -345,20 +349,17 @@ class RuleModel:
             self.progress(state, new_expected, result)
             self.after(feed, result)
         elif state.end_due and not state.in_flight and state.front is None:
-            self.drain(feed, result)
+            self.end_marker(feed, result)
 
-    def drain(self, feed, result):
-        """After a session end, each gap below it is lost at once, then the end marker goes."""
+    def end_marker(self, feed, result):
+        """The session-end marker, once nothing below the end is missing. A gap below the end
+        waits and is requested by the timer like any other."""
         state = self.feeds[feed]
         end = state.heartbeat_end
         if state.held is None and (state.learning or end <= state.expected):
             result.out.append((OUT_END, feed, end))
             state.end_due = False
             state.gap, state.tries, state.heartbeat_end = GAP_NONE, 0, 0
-            return
-        state.gap_end = state.held.start if state.held is not None else end
-        self.declare_lost(feed, result)
-        self.after(feed, result)
 
     def declare_lost(self, feed, result):
         state = self.feeds[feed]
@@ -411,7 +412,8 @@ class RuleModel:
 
     def readback(self, feed):
         state = self.feeds[feed]
-        return dict(enabled=int(state.enabled and not state.ended), ended=int(state.ended),
+        return dict(enabled=int(state.enabled and (not state.ended or state.end_due)),
+                    ended=int(state.ended),
                     learning=int(state.learning), in_flight=int(state.in_flight),
                     front=int(state.front is not None), held=int(state.held is not None),
                     standby=int(state.standby is not None), gap=state.gap,

@@ -432,7 +432,8 @@ async def test_session_checks(dut):
 
 @watchdog(40000)
 async def test_session_end(dut):
-    """A session end delivers the front chain, marks the end and stops the feed until enabled."""
+    """A session end over a gap leaves the gap to its waits and requests, sends its marker after
+    the gap marker and the held chain, and stops the feed until enabled."""
     bench, run = await start(dut)
     await run.enable(7, 1)
     assert await run.send(0, Packet(7, 1, 3)) == CUT
@@ -441,6 +442,10 @@ async def test_session_end(dut):
     await bench.settle()
     assert bench.state(7)["ended"] == 1
     assert await run.send(0, Packet(7, 8, 2)) == DROP
+    assert not bench.strategy.ends[7]
+    await run.timers(7, [1000] * 4)
+    assert bench.requests == [(7, 4, 2, attempt) for attempt in range(3)]
+    assert bench.strategy.gaps[7] == [(4, 2)]
     assert bench.strategy.ends[7] == [8]
     await run.host(7, CMD_ENABLE)
     await run.host(7, CMD_SET_EXPECTED, 20)
@@ -508,7 +513,8 @@ async def test_session_end_behind_full_output(dut):
 
 @watchdog(40000)
 async def test_session_end_over_gap(dut):
-    """A session end over an open gap sends its gap marker, then the held chain, then the end."""
+    """A session end over an open gap below a held chain keeps the gap's wait: the gap is requested
+    and declared lost, then the held chain and the end marker follow."""
     bench, run = await start(dut)
     await run.enable(0, 1)
     assert await run.send(0, Packet(0, 1, 2)) == CUT
@@ -519,18 +525,22 @@ async def test_session_end_over_gap(dut):
     assert await run.send(0, Packet(0, 7, 0xFFFF, kind=END)) == DROP
     await bench.settle()
     run.compare()
+    assert not bench.strategy.gaps[0] and not bench.strategy.ends[0]
+    await run.timers(0, [1000] * 4)
+    run.compare()
     assert bench.strategy.gaps[0] == [(3, 2)]
     assert bench.strategy.ends[0] == [7]
     assert bench.state(0)["ended"] == 1
     assert bench.state(0)["gap"] == GAP_NONE
-    assert not bench.requests
+    assert bench.requests == [(0, 3, 2, attempt) for attempt in range(3)]
     bench.check_store_empty()
 
 
 @watchdog(60000)
 async def test_session_end_drains(dut):
     """A session end that finds a packet in flight, a standby copy, front and held chains, a loss
-    before the end or a learning feed: everything below the end comes out before its marker."""
+    before the end or a learning feed: everything below the end comes out before its marker, and
+    each gap below it is requested and declared lost like any other."""
     bench, run = await start(dut)
 
     # Standby copy used after the end, when the cut copy ends bad
@@ -546,7 +556,7 @@ async def test_session_end_drains(dut):
     assert bench.strategy.ends[1] == [13]
 
     # Packet in flight, front and held chains and a loss before the end. A host command given
-    # while the end drains waits for its marker.
+    # while the end's gaps wait and are requested waits for its marker.
     await run.enable(3, 10)
     cut = Packet(3, 10, 2)
     assert await run.ask(0, cut) == CUT
@@ -558,6 +568,10 @@ async def test_session_end_drains(dut):
     bench.host(3, CMD_SET_EXPECTED, 100)
     await run.end(0, cut, good=False)
     await bench.host_done()
+    assert bench.state(3)["command_pending"] == 1
+    await run.timers(3, [1000] * 4)
+    assert bench.state(3)["command_pending"] == 1
+    await run.timers(3, [1000] * 4)
     await bench.settle()
     run.take(run.model.host(3, CMD_SET_EXPECTED, 100))
     run.compare()
@@ -877,18 +891,22 @@ async def test_chains_while_in_flight(dut):
     assert await run.send(1, Packet(0, 60, 0xFFFF, kind=END)) == DROP
     assert bench.state(0)["front"] == 1
     await run.end(0, cut)
-    await bench.settle()
+    await run.timers(0, [1000] * 4)
     assert bench.strategy.gaps[0] == [(45, 15)]
     assert bench.strategy.ends[0] == [60]
 
-    # Session end while a stored packet of the feed is still being written
+    # Session end while a stored packet of the feed is still being written. It is stored before
+    # the marker, so it is held above the gap below it.
     await run.enable(1, 10)
     late = Packet(1, 20, 2)
     assert await run.ask(1, late) == STORE
     assert await run.send(0, Packet(1, 30, 0xFFFF, kind=END)) == DROP
     await run.end(1, late)
-    await bench.settle()
+    assert bench.state(1)["held"] == 1
+    await run.timers(1, [1000] * 8)
     run.compare()
+    assert bench.strategy.gaps[1] == [(10, 10), (22, 8)]
+    assert bench.strategy.ends[1] == [30]
     assert bench.state(0)["ended"] == 1
     bench.check_store_empty()
 

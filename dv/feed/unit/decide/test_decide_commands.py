@@ -185,9 +185,10 @@ async def test_reset_during_flush(dut):
 @watchdog(100000)
 async def test_session_end_during_flush(dut):
     """A good session end of the feed arrives while SET_EXPECTED or LEARN waits for the output's
-    flush answer. After SET_EXPECTED the messages from the new expected to the end are declared
-    lost, then the marker follows. A learning feed sends the marker alone. After DISABLE the
-    session end is dropped. The command clears once the output answers."""
+    flush answer. After SET_EXPECTED the messages from the new expected to the end form a gap that
+    waits, is requested and is declared lost, then the marker follows. A learning feed sends the
+    marker alone. After DISABLE the session end is dropped. The command clears once the output
+    answers."""
     bench = await start(dut)
     base = 1
     for cmd in (CMD_SET_EXPECTED, CMD_LEARN, CMD_DISABLE):
@@ -208,9 +209,15 @@ async def test_session_end_during_flush(dut):
             bench.strategy.next[0] = end_seq
         bench.output.ready_chance = 1.0
         gaps_before = len(bench.strategy.gaps[0])
+        requests_before = len(bench.requests)
         route = await bench.send(1, Packet(0, end_seq, 0xFFFF, kind=END))
         assert route == DROP
         await bench.settle(60)
+        if cmd == CMD_SET_EXPECTED:
+            # GAP_WAIT, then three requests each with its REQUEST_WAIT
+            await bench.settle(4100)
+            requests = bench.requests[requests_before:]
+            assert requests == [(0, value, 5, attempt) for attempt in range(3)], f"requests {requests}"
         gaps = bench.strategy.gaps[0][gaps_before:]
         if cmd == CMD_DISABLE:
             assert bench.strategy.ends[0][-1:] != [end_seq], "a disabled feed sent a session end"
