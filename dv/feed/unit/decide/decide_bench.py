@@ -196,6 +196,7 @@ class Output:
 
     def take(self, command):
         bench = self.bench
+        command["cycle"] = bench.cycle
         self.commands.append(command)
         if command["op"] == OUT_CUT:
             assert self.live[command["line"]] is None, "second CUT for a line"
@@ -293,6 +294,7 @@ class DecideBench:
         self.gap_wait = gap_wait
         self.request_wait = request_wait
         self.requests = []
+        self.request_cycles = []
         self.request_ready_chance = 1.0
         self.counts = dict.fromkeys(EVENT_NAMES, 0)
         self.mismatch = [0] * FEEDS
@@ -309,6 +311,7 @@ class DecideBench:
         self.next_alloc = None
         self.alloc_answer = None
         self.line_drivers = []
+        self.verdict_cycle = None
 
     def config(self):
         return CFG.pack(request_max=self.request_max, request_tries=self.request_tries,
@@ -394,6 +397,7 @@ class DecideBench:
         self.request_take = False
         if request["valid"] and self.random.random() < self.request_ready_chance:
             self.requests.append((request["feed"], request["seq"], request["count"], request["attempt"]))
+            self.request_cycles.append(self.cycle)
             self.request_take = True
 
         events = EVENTS.unpack(read(dut.events))
@@ -474,6 +478,7 @@ class DecideBench:
         """Send the verdict, and for a STORE packet the stored pulse after it."""
         good = packet.good if good is None else good
         self.verdict[line] = VERDICT.pack(valid=1, good=int(good))
+        self.verdict_cycle = self.cycle
         if packet.route == CUT:
             self.output.cut_end(line, packet, good)
         if packet.route == STORE:
