@@ -1,4 +1,4 @@
-// Interlock, answer time, line queue and handshake assertions for gft_feed_decide
+// Interlock, answer time, line queue, handshake and session-end assertions for gft_feed_decide
 module gft_feed_decide_checker
   import gft_feed_pkg::*;
   import gft_feed_decide_pkg::*;
@@ -41,7 +41,18 @@ module gft_feed_decide_checker
     input logic [$clog2(DECIDE_CHAIN_PUSH+1)-1:0] chain_push_count,
     input logic [DECIDE_CHAIN_LEVEL_W-1:0] chain_level,
     input logic record_valid,
-    input logic record_line
+    input logic record_line,
+
+    // Session end and gap waits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gft_feed_cfg_t                            regs_decide_cfg,
+    input gft_feed_out_cmd_t [ DECIDE_OUT_PUSH-1:0] out_push,
+    input decide_route_rec_t                        record,
+    input decide_event_t                            done_event,
+    input decide_feed_t                             next_state,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                     timer_load,
+    input logic              [GFT_FEED_TIMER_W-1:0] timer_load_value
 );
 
   // Interlock: decisions on one feed are at least two stages apart, and stage
@@ -184,6 +195,59 @@ module gft_feed_decide_checker
         feed_table[feed].end_due |-> feed_table[feed].ended && feed_table[feed].enabled);
   end
 
+  // Session end. The entry of the feed in stage 3 is the table's entry, so the
+  // pushes of stage 3 are checked against feed_table.
+  for (genvar slot = 0; slot < DECIDE_OUT_PUSH; slot++) begin : g_push
+    // Only the end, chain and gap fields matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    decide_feed_t pushed;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign pushed = feed_table[out_push[slot].feed];
+
+    // The marker goes only once nothing below the end is missing
+    a_end_marker :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(out_push_count) > slot && out_push[slot].op == GFT_FEED_OUT_END
+        |-> pushed.end_due && !pushed.in_flight && !pushed.front.valid && !pushed.held.valid
+        && (pushed.learning || pushed.heartbeat_end <= pushed.expected)
+        && out_push[slot].seq == pushed.heartbeat_end);
+
+    // A gap marker covers at least one message
+    a_gap_marker :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(out_push_count) > slot && out_push[slot].op == GFT_FEED_OUT_GAP
+        |-> pushed.expected < pushed.gap_end && out_push[slot].count != '0);
+  end
+
+  // A data packet of an ended feed is taken only while its marker is due and
+  // only when it ends at or below the end
+  a_end_route :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid && !record.ignore && record.pkt_kind == GFT_FEED_PKT_DATA
+      && feed_table[record.feed].ended
+      |-> feed_table[record.feed].end_due
+      && record.seq_end <= feed_table[record.feed].heartbeat_end);
+
+  // The gap below a session end waits like any other, and only the empty gap
+  // at the end is loaded with no wait
+  logic end_gap;
+  logic end_gap_empty;
+
+  assign end_gap = next_state.end_due && next_state.gap != GFT_FEED_GAP_NONE;
+  assign end_gap_empty = !next_state.held.valid
+      && (next_state.learning || next_state.gap_end <= next_state.expected);
+
+  a_end_gap_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_event.valid && timer_load && end_gap && !end_gap_empty
+      |-> timer_load_value == ((next_state.gap == GFT_FEED_GAP_REQUEST)
+      ? regs_decide_cfg.request_wait : regs_decide_cfg.gap_wait));
+
+  a_end_gap_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_event.valid && timer_load && end_gap && end_gap_empty |-> timer_load_value == '0);
+
 endmodule
 
 bind gft_feed_decide gft_feed_decide_checker u_gft_feed_decide_checker (
@@ -215,5 +279,12 @@ bind gft_feed_decide gft_feed_decide_checker u_gft_feed_decide_checker (
     .chain_push_count      (chain_push_count),
     .chain_level           (chain_level),
     .record_valid          (record_valid),
-    .record_line           (done_event.line)
+    .record_line           (done_event.line),
+    .regs_decide_cfg       (regs_decide_cfg),
+    .out_push              (out_push),
+    .record                (record),
+    .done_event            (done_event),
+    .next_state            (u_pipe.next_state),
+    .timer_load            (timer_load),
+    .timer_load_value      (timer_load_value)
 );
