@@ -33,7 +33,7 @@ Pipeline
        that stage 3 is writing for the same feed, and adds ``seq`` and
        ``count`` of a route request. Both results are registered.
    * - 2
-     - Runs 29 compares, of the event's ``seq`` and end against the entry's
+     - Runs 30 compares, of the event's ``seq`` and end against the entry's
        ``expected``, ``claim_end``, chain ends, ``gap_end`` and
        ``heartbeat_end``, and of ``heartbeat_end`` against the entry's other
        ends. It also takes the difference ``gap_end - expected``. Only the
@@ -266,8 +266,10 @@ The rules are those of the feed handler architecture, sections "Packet
 routes" and "Gaps and recovery", made exact as follows.
 
 * Route request. A wrong session drops the packet, counts a mismatch and
-  pulses ``mismatch`` in the feed's readback for one cycle. A disabled or
-  ended feed drops it and counts ``decide_disabled``. A heartbeat or session
+  pulses ``mismatch`` in the feed's readback for one cycle. A disabled feed
+  drops it and counts ``decide_disabled``, and so does an ended one, except
+  for a data packet that ends at or below the end while its marker is due
+  (see the session end). A heartbeat or session
   end is dropped and acted on at its good verdict. A data packet is then a
   duplicate, cut through, or offered to the store, in that order. A CUT needs
   nothing of the feed in flight, no front chain, no standby, ``seq <=
@@ -296,7 +298,9 @@ routes" and "Gaps and recovery", made exact as follows.
   for, so every decision that ends that gap drops it: a fill that closes it,
   its declaration as lost, the session-end marker and a DISABLE,
   SET_EXPECTED or LEARN. A gap that opens later waits and is requested like
-  any other. For example, with the gap ``[5, 10)`` marked and then filled by
+  any other. A refusal while the gap below a session end is open declares
+  that gap lost in the same way, and a lost-gap event that finds only the
+  empty gap at the end (see the session end) declares nothing. For example, with the gap ``[5, 10)`` marked and then filled by
   a cut-through copy, the delivery of the held chain behind it opens
   ``[12, 30)`` up to a heartbeat, and that gap waits ``GAP_WAIT``. The refusal's
   answer comes two cycles after its route decision, while a decision that
@@ -333,46 +337,71 @@ routes" and "Gaps and recovery", made exact as follows.
   there, the gap rule below opens the gap to ``heartbeat_end``. For example,
   with a front chain up to 15 waiting for the output and a heartbeat at 20,
   the delivery of the chain opens the gap ``[15, 20)`` in the same decision.
-* Session end (good, feed enabled). The feed is marked ended, so routes drop
-  from now on and the readback's ``enabled`` bit reads 0 until the next
-  ENABLE, and ``end_due`` is set with the end's ``seq`` in ``heartbeat_end``.
-  The verdict itself never pushes END, so it needs no room in the output queue
-  and never holds up its line's later records while other feeds' chains fill
-  that queue. The feed drains through its ordinary events instead, which keep
-  every chain: the verdict of the packet in flight, deliveries of the front
-  chain and gap timer events. While ``end_due`` is set the timer is loaded
-  with 0 wherever it would be loaded, an open gap without a held chain runs to
-  the end's ``seq``, and the gap rule below also opens an empty gap at the
-  end, so the timer event comes next. Such a timer event, or a lost-gap event,
-  sends no request. It declares the gap lost when ``expected`` is below
-  ``gap_end``, and otherwise pushes END and clears ``end_due``, the gap and
-  ``heartbeat_end``. A learning feed owes nothing below the end, so its gap
-  goes straight to END. For example, with [3, +2) missing, [5, +2) held and
-  the end at 7, the end's decision only reloads the timer, the timer event
-  sends GAP for 3 and 4 and makes the held chain the front chain, the delivery
-  sends CHAIN and opens the empty gap at 7, and the next timer event sends
-  END. A feed that owes nothing gets the empty gap at the end in the end's own
-  decision, and END from the timer event a few cycles later. Each of these
-  events pushes one output command. Host commands wait while ``end_due`` is
-  set, because a command that freed the chains and cleared ``heartbeat_end``
-  would lose the end's ``seq``.
+* Session end (good, feed enabled). The feed is marked ended and ``end_due``
+  is set, with the end's ``seq`` in ``heartbeat_end``. Until the marker is
+  sent, the feed still takes data packets that end at or below the end, from
+  either line or the server, and takes them by the ordinary routes. Packets
+  that reach past the end, heartbeats and a second session end are dropped
+  (``decide_disabled``). The readback's ``enabled`` bit stays 1 while the
+  marker is due and reads 0 from the marker until the next ENABLE.
+
+  The messages missing below the end form a gap that follows the gap rules
+  below. The end's decision lets an open gap run to the end, or to the held
+  chain's start, and leaves its state, its tries and its running wait alone.
+  A feed that has nothing in flight and no front chain but misses messages
+  below the end opens the gap in the end's own decision and waits
+  ``GAP_WAIT``. Otherwise the gap opens once the packet in flight or the
+  front chain has gone, as it would for a heartbeat. Once nothing below the
+  end is missing, an empty gap at the end opens with the timer loaded with
+  0, and the timer event that follows pushes END and clears ``end_due``, the
+  gap and ``heartbeat_end``. The verdict itself never pushes END, so it
+  needs no room in the output queue and never holds up its line's later
+  records while other feeds' chains fill that queue.
+
+  For example, with messages 1 and 2 delivered, [3, +2) missing, [5, +2)
+  held and the end at 7, the end's decision leaves the gap [3, 5) waiting.
+  If line B's copy of [3, +2) comes, it is cut through, the held chain
+  becomes the front chain and is delivered, the empty gap at 7 opens and the
+  next timer event sends END. If no copy comes, the gap is requested
+  ``REQUEST_TRIES`` times and declared lost (GAP for 3 and 4), the held chain
+  is delivered and END follows in the same way.
+
+  A learning feed owes nothing below the end, so its gap is empty at once
+  and it sends END alone. While it has nothing in flight it takes no data
+  packet after the end, because that packet would only be learned. With its
+  learned packet in flight it takes the packets behind it, and a packet
+  routed to the store ends learning as usual, so the feed may owe messages
+  below the end after all. The end's decision therefore leaves the running
+  wait of such a feed's open gap alone. Host commands wait while ``end_due``
+  is set, through all of the gap's waits and requests, because a command
+  that freed the chains and cleared ``heartbeat_end`` would lose the end's
+  ``seq``. A packet stored after the marker is freed.
+
+  The checker asserts that END is pushed only with nothing of the feed in
+  flight, no front or held chain and, unless the feed is learning,
+  ``expected`` at or above the end, that a data packet of an ended feed is
+  taken only while its marker is due and up to the end, and that a gap below
+  the end is loaded with ``GAP_WAIT`` or ``REQUEST_WAIT`` until it is empty.
 * Gaps. A gap opens when a decision leaves no gap, no front chain and
   nothing in flight, and either a held chain (``gap_end = held_start``) or
   ``heartbeat_end`` above ``expected`` (``gap_end = heartbeat_end``). Stage 2
   compares ``heartbeat_end`` with each value that ``expected`` can take in
   stage 3, so stage 3 only selects a bit. With ``end_due`` set an empty gap
-  also opens (see the session end), and it does not count
-  ``decide_gap_open``. While a held chain
-  exists, ``gap_end`` follows its start. The timer counts only while the feed
-  has a gap, nothing in flight and no front chain. A rise of ``expected``
+  also opens once nothing below the end is missing (see the session end). It
+  does not count ``decide_gap_open``, and it is the only gap whose timer is
+  loaded with 0. While a held chain exists, ``gap_end`` follows its start.
+  The timer counts only while the feed has a gap, nothing in flight and no
+  front chain. A rise of ``expected``
   closes a gap it reaches (``decide_gap_filled``) or puts it back to WAIT with
   ``tries`` cleared and the wait reloaded. ``decide_gap_open`` counts each
   opening, ``decide_request`` each request.
 * Timer expiry. WAIT sends attempt 0 and goes to REQUEST. REQUEST sends the
   next attempt while ``tries < REQUEST_TRIES`` and otherwise declares the gap
   lost. With ``REQUEST_TRIES`` of 0 the gap is lost at the end of the wait.
-  The request count is ``min(gap_end - expected, REQUEST_MAX)``. With a
-  session-end marker due the expiry acts as the session end describes.
+  The request count is ``min(gap_end - expected, REQUEST_MAX)``. A gap
+  below a session end expires in the same way. Only the expiry of the empty
+  gap at the end (no held chain, and ``gap_end`` at or below ``expected`` or
+  the feed learning) pushes END instead and sends no request.
 * Lost gap. GAP command from ``expected`` for ``gap_end - expected``
   messages, ``expected = claim_end = gap_end``, and a held chain becomes the
   front chain.
@@ -578,21 +607,25 @@ readback.
    * - ``test_session_checks``
      - Session mismatch with its pulse, disabled feed.
    * - ``test_session_end``
-     - End marker after the gap marker and the held chain, ended feed drops,
-       enable again.
+     - A session end over a gap below a held chain: three requests, the gap
+       marker, the held chain and the end marker, then the ended feed drops
+       and is enabled again.
    * - ``test_session_end_behind_full_output``
      - A session end whose verdict comes while four feeds' chains fill the
        output queue, followed on its line by three heartbeats: no record is
        lost, and the marker follows once the output takes commands.
    * - ``test_ended_feed_readback``
-     - An ended feed reads ended and not enabled, also after DISABLE, and
-       enabled once ENABLE has cleared the end.
+     - An ended feed reads ended and not enabled once its marker is sent,
+       also after DISABLE, and enabled once ENABLE has cleared the end.
    * - ``test_session_end_over_gap``
-     - A session end over an open gap with a held chain, no request.
+     - A session end over a waiting gap with a held chain keeps the wait,
+       and the gap is requested three times and declared lost before the
+       held chain and the marker.
    * - ``test_session_end_drains``
      - A session end with a standby copy used after it, with a packet in
-       flight, front and held chains and a loss just below the end while a
-       host command waits, and on a learning feed.
+       flight, front and held chains and a loss just below the end, whose two
+       gaps are requested and declared lost while a host command waits, and
+       on a learning feed.
    * - ``test_host_commands``
      - Every command with a packet in flight, with a waiting gap and with a
        request out.
@@ -611,7 +644,8 @@ readback.
    * - ``test_chains_while_in_flight``
      - Front chain built and grown behind a packet in flight, a second standby
        copy, a bad cut beside a front chain, a cut covering the held chain,
-       session ends with a front chain and with a stored packet to come.
+       session ends with a front chain and with a stored packet to come,
+       whose gaps are requested and declared lost.
    * - ``test_random_traffic``, ``test_random_traffic_tight_store``
      - Three feeds on both lines with loss, bad packets, heartbeats, skew,
        refusals and backpressure on the output and request ports. The store
@@ -648,3 +682,32 @@ readback.
      - A lost gap's GAP command and the CHAIN of the held chain behind it
        wait in the output queue at SET_EXPECTED: the flush counts both and
        neither reaches the strategy.
+   * - ``test_end_copies_below_taken``
+     - Line B's copies below a session end on line A, one stored above the
+       gap and one cut through, with no request and no gap marker. B's copy
+       of the end is dropped.
+   * - ``test_end_straddling_copies_dropped``
+     - Copies past the end, a heartbeat and a second end dropped while the
+       marker is due, the gap left as it was, then filled.
+   * - ``test_end_gap_waits_then_requests``
+     - The gap below an end waits ``GAP_WAIT`` and is requested. The
+       server's answer is followed by the marker, and with no answer the
+       requests come ``REQUEST_WAIT`` apart before the gap marker.
+   * - ``test_end_empty_gap_marker``
+     - The empty gap at the end gives its marker within a few cycles of the
+       fill. A copy in flight at the end's verdict leaves a gap that waits
+       the whole ``GAP_WAIT``.
+   * - ``test_end_over_request_gap``
+     - An end over a gap whose first request is out keeps ``tries`` and the
+       running ``REQUEST_WAIT``, with a held chain and with a heartbeat.
+   * - ``test_end_refusal_marks``
+     - A refusal below the end loses the end's gap at once. A mark held back
+       by a full output finds the empty gap at the end and sends no gap
+       marker.
+   * - ``test_end_learning_feed``
+     - A learning feed's marker alone and at once, and a learning feed that
+       takes line B's copy behind its learned packet in flight.
+   * - ``test_end_command_waits_for_recovery``
+     - SET_EXPECTED stays pending through the waits, requests, a partial
+       answer and the loss of the end's gap, and is applied after the
+       marker.
