@@ -134,18 +134,19 @@ Features not built and weaknesses
        by a later packet, heartbeat or session end. If it is the last packet
        of a feed and none of these follows, the stream stops before it with
        no gap marker.
-   * - Feed state while a session end drains
-     - Between a session end and its marker each gap is declared lost through
-       the gap timer loaded with zero, and the marker itself goes out through
-       an empty gap at the end's sequence number. ``FEED_STATE.GAP`` therefore
-       reads 1 and ``FEED_GAP_END`` the end's sequence number during these
-       steps, and for as long as a full output holds them back, although the
-       feed waits for no line.
+   * - Feed state before a session-end marker
+     - The session-end marker goes out through an empty gap at the end's
+       sequence number, whose timer is loaded with zero. ``FEED_STATE.GAP``
+       therefore reads 1 and ``FEED_GAP_END`` the end's sequence number for
+       the few cycles until the marker is pushed, and for as long as a full
+       output holds it back, although the feed waits for no line.
    * - Host commands behind a session end
      - A host command waits until the session-end marker is sent. The marker
-       follows the feed's held and front chains, so while the strategy holds
-       ``tready`` low with the output full, ``COMMAND_PENDING`` stays set and
-       a ``DISABLE`` does not free the chains.
+       follows the feed's held and front chains and every wait and request
+       of the gap below the end, so ``COMMAND_PENDING`` stays set for up to
+       ``GAP_WAIT`` plus ``REQUEST_TRIES`` times ``REQUEST_WAIT``, and longer
+       while the strategy holds ``tready`` low with the output full, and a
+       ``DISABLE`` does not stop the recovery or free the chains meanwhile.
    * - Decision budget at the line rate
      - One feed that carries every shortest packet on both lines at 25G
        needs up to five decisions per packet time of 10.75 cycles, and gets
@@ -261,17 +262,16 @@ Features not built and weaknesses
        new session of the exchange starts its own numbering. The feed
        reads the session end's sequence number (test_end_state), which the
        stress checks require.
-   * - Session end just after a loss on one line
-     - A session end declares the gap below it lost at once, without the
-       wait for the other line. When line A loses the last packets before
-       the end and line B carries them some cycles behind, their range gets
-       a gap marker and B's copies are freed as they arrive, although the
-       skew target asks for every packet lost on one line to be filled from
-       the other. The specification states both rules. A directed run at
-       25G outside the test suite showed it: feed 0 with [5, +2) and
-       [7, +2) lost on A, B 60 cycles behind and the session end at 9 on
-       both lines gave one gap marker for 5 to 8, and B's two copies and
-       its copy of the end were dropped as ``DECIDE_DISABLED``.
+   * - Stored messages at or above a session end
+     - The specification assumes that the exchange sends no message at or
+       above its session end's sequence number, and does not say what a
+       feed does with a held chain that lies above the end or with an end
+       below ``expected`` while a held chain is stored. The gap below such
+       a chain runs to its start, so its requests ask for messages past the
+       end, a server answer that reaches past the end is dropped
+       (``DECIDE_DISABLED``), those messages get a gap marker, and the held
+       messages are delivered ahead of the session-end marker. This was
+       found by reading the decision pipeline and has not been run.
    * - Checker coverage of the queues, bypass and flush
      - ``gft_feed_decide_checker`` asserts the interlock, the record limits
        and the queue room, but not that stage 1 took the entry that stage 3
