@@ -134,21 +134,19 @@ Features not built and weaknesses
        by a later packet, heartbeat or session end. If it is the last packet
        of a feed and none of these follows, the stream stops before it with
        no gap marker.
-   * - Feed state while a session-end marker waits
-     - Once nothing below a session end is missing, the marker goes out
-       through an empty gap at the end's sequence number, whose timer event
-       sends it. ``FEED_STATE.GAP`` therefore reads 1 and ``FEED_GAP_END``
-       the end's sequence number for these few cycles, and for as long as a
-       full output holds the marker back, although the feed waits for no
-       line.
+   * - Feed state before a session-end marker
+     - The session-end marker goes out through an empty gap at the end's
+       sequence number, whose timer is loaded with zero. ``FEED_STATE.GAP``
+       therefore reads 1 and ``FEED_GAP_END`` the end's sequence number for
+       the few cycles until the marker is pushed, and for as long as a full
+       output holds it back, although the feed waits for no line.
    * - Host commands behind a session end
      - A host command waits until the session-end marker is sent. The marker
-       follows the recovery of every message missing below the end, which
-       can take ``GAP_WAIT`` and ``REQUEST_TRIES`` waits of
-       ``REQUEST_WAIT``, and the feed's held and front chains. So
-       ``COMMAND_PENDING`` stays set for that long, and while the strategy
-       holds ``tready`` low with the output full, a ``DISABLE`` does not free
-       the chains.
+       follows the feed's held and front chains and every wait and request
+       of the gap below the end, so ``COMMAND_PENDING`` stays set for up to
+       ``GAP_WAIT`` plus ``REQUEST_TRIES`` times ``REQUEST_WAIT``, and longer
+       while the strategy holds ``tready`` low with the output full, and a
+       ``DISABLE`` does not stop the recovery or free the chains meanwhile.
    * - Decision budget at the line rate
      - One feed that carries every shortest packet on both lines at 25G
        needs up to five decisions per packet time of 10.75 cycles, and gets
@@ -264,12 +262,16 @@ Features not built and weaknesses
        new session of the exchange starts its own numbering. The feed
        reads the session end's sequence number (test_end_state), which the
        stress checks require.
-   * - ``ENABLED`` while a session end waits for its marker
-     - The specification sets ``ENABLED`` while the feed takes packets, and
-       between a session end and its marker the feed still takes data
-       packets below the end. The feed reads ``ENDED`` with ``ENABLED``
-       clear in that time (0x102 with the gap waiting, in
-       test_end_skew). The test leaves ``ENABLED`` out of that check.
+   * - Stored messages at or above a session end
+     - The specification assumes that the exchange sends no message at or
+       above its session end's sequence number, and does not say what a
+       feed does with a held chain that lies above the end or with an end
+       below ``expected`` while a held chain is stored. The gap below such
+       a chain runs to its start, so its requests ask for messages past the
+       end, a server answer that reaches past the end is dropped
+       (``DECIDE_DISABLED``), those messages get a gap marker, and the held
+       messages are delivered ahead of the session-end marker. This was
+       found by reading the decision pipeline and has not been run.
    * - Checker coverage of the queues, bypass and flush
      - ``gft_feed_decide_checker`` asserts the interlock, the record limits
        and the queue room, but not that stage 1 took the entry that stage 3
