@@ -274,3 +274,63 @@ def good_arrivals(records):
             if key not in arrivals or record.end_cycle < arrivals[key][0]:
                 arrivals[key] = (record.end_cycle, record.line, record.source)
     return arrivals
+
+
+def maybe_not_adjacent(copies, damaged, markers, first, slack):
+    """Good copies of one feed that the chain rules may have freed without taking their messages.
+
+    copies are (end_cycle, seq, last, key) of the good copies, damaged are (first_block, end_cycle)
+    of the damaged ones, whose header may claim any range, and markers are (first, count, cycle).
+    Copies are judged in the order they end, and one that ends within slack cycles of another may be
+    judged before or after it. A message is settled from the end of a copy that was surely taken, or
+    from its gap marker. A copy is surely taken when no damaged copy was on the line around its end
+    (a copy that ends while another is cut through is freed if a standby copy is already there) and
+    one of these holds:
+
+    * every message from first up to its own was settled, so it covers expected or continues a chain,
+    * it overlaps or adjoins a copy that was surely taken, which is delivered or in a chain,
+    * no other copy lies wholly above the first unsettled message, so it finds no held chain to miss.
+
+    Returns the keys of the other copies.
+    """
+    top = max([last for _, _, last, _ in copies] + [start + count for start, count, _ in markers], default=first)
+    settled = [None] * max(0, top - first)
+
+    def settle(low, high, cycle):
+        for seq in range(max(low, first), min(high, top)):
+            index = seq - first
+            if settled[index] is None or cycle < settled[index]:
+                settled[index] = cycle
+
+    for start, count, cycle in markers:
+        settle(start, start + count, cycle)
+    order = sorted(copies, key=lambda copy: copy[0])
+    freed = set()
+    frontier = first
+    judged = []                   # (end_cycle, seq, last, taken) of earlier copies above the frontier
+    for index, (end_cycle, seq, last, key) in enumerate(order):
+        while frontier < top and settled[frontier - first] is not None and \
+                settled[frontier - first] <= end_cycle - slack:
+            frontier += 1
+        judged = [entry for entry in judged if entry[2] > frontier]
+        later = []
+        for entry in order[index + 1:]:
+            if entry[0] > end_cycle + slack:
+                break
+            later.append(entry)
+        if any(start - slack <= end_cycle <= stop + slack for start, stop in damaged):
+            taken = False
+        elif frontier >= seq:
+            taken = True
+        elif any(done and stop <= end_cycle - slack and low <= last and seq <= high
+                 for stop, low, high, done in judged):
+            taken = True
+        else:
+            taken = not any(low > frontier for _, low, _, _ in judged) and \
+                not any(low > frontier for _, low, _, _ in later)
+        if taken:
+            settle(seq, last, end_cycle)
+        else:
+            freed.add(key)
+        judged.append((end_cycle, seq, last, taken))
+    return freed

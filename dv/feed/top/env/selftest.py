@@ -9,7 +9,7 @@ from top.env.frames import MacReceiver
 from . import exchange as ex
 from . import mold, regs
 from .line import LineDriver, LineMonitor, Sent
-from .model import StreamAssembler, learned_seq
+from .model import StreamAssembler, learned_seq, maybe_not_adjacent
 from .scoreboard import Scoreboard
 from .stream import KIND_GAP, KIND_MESSAGE, StreamMonitor, Transfer
 
@@ -310,6 +310,27 @@ def check_learned():
     return failures
 
 
+def check_adjacency():
+    """Copies the chain rules may free: above a held chain they miss, or beside a copy being cut through."""
+    failures = []
+    cases = (
+        ("in order", [(100, 1, 3, "a"), (200, 3, 5, "b"), (300, 5, 7, "c")], [], [], set()),
+        ("held chain above a hole",
+         [(100, 1, 3, "a"), (300, 5, 7, "c"), (500, 7, 9, "d"), (700, 10, 12, "e"), (900, 3, 5, "b"),
+          (1100, 12, 14, "f")], [], [], {"e", "f"}),
+        ("two copies above a hole at once", [(100, 1, 3, "a"), (300, 5, 7, "c"), (350, 9, 11, "e")], [], [],
+         {"c", "e"}),
+        ("damaged copy in flight", [(200, 1, 3, "a"), (600, 3, 5, "b")], [(150, 250)], [], {"a"}),
+        ("gap marker below", [(100, 1, 3, "a"), (400, 5, 7, "c"), (600, 9, 11, "e"), (800, 12, 14, "f")], [],
+         [(3, 2, 250)], {"f"}),
+    )
+    for name, copies, damaged, markers, wanted in cases:
+        found = maybe_not_adjacent(copies, damaged, markers, 1, 100)
+        if found != wanted:
+            failures.append(f"adjacency, {name}: {sorted(found)} freed, {sorted(wanted)} wanted")
+    return failures
+
+
 def check_assembler():
     failures = []
     errors = []
@@ -337,6 +358,7 @@ def main():
     failures += check_request_parse()
     failures += check_assembler()
     failures += check_learned()
+    failures += check_adjacency()
     failures += check_scoreboard(rng)
     for text in failures:
         print("FAIL", text)
