@@ -28,6 +28,7 @@ async def run_stress(dut, speed_25g, seed, segments, ends):
     for name in wanted:
         expect(bench, counters[name] > 0, f"{name} is 0, the run missed it")
     expect(bench, bench.stream.stalls > 0, "tready never held a transfer back")
+    expect(bench, summary["copies_after_ends"] > 0, "no good copy below a session end came after it")
     bench.finish()
 
 

@@ -9,7 +9,7 @@ from dataclasses import dataclass, field
 import cocotb
 
 from . import regs
-from .model import Jump
+from .model import Jump, maybe_not_adjacent
 from .mold import HEADER_BYTES, payload_offset
 from .scenario import FAST_TICK, recovery_cycles, setup
 from .scoreboard import Scoreboard
@@ -29,6 +29,7 @@ LEARN_SLACK = 200
 ROUTE_LATENCY = 20
 ARRIVAL_SLACK = 2000
 REQUEST_LAG = 100
+JUDGE_SLACK = 100
 READY_CHOICES = (1.0, 1.0, 0.9, 0.6, (1, 0, 0, 0), (1, 1, 0), "stall")
 
 # A feed that gets every shortest packet while its gap waits for a silent server stores about one cell
@@ -84,6 +85,10 @@ class Stress:
         self.bench = bench
         self.board = board
         self.rng = random.Random(seed * 1009 + 17)
+        # The losses on one line just before a session end are drawn apart, so that a seed's other
+        # traffic is what it was before they were added.
+        self.end_rng = random.Random(seed * 2003 + 29)
+        self.end_plans = []
         self.segment_cycles = segment_cycles
         self.stall_most = stall_most if bench.speed_25g else int(stall_most * 2.5)
         self.segments = []
@@ -213,17 +218,48 @@ class Stress:
             publisher.wait(SEGMENT_PAUSE)
 
     def end_feed(self, segment, feed):
-        """A few packets, the last one maybe lost on both lines, then the session end with one good copy at least."""
+        """A few packets, the last one maybe lost on both lines, then the session end with one good copy at least.
+
+        In the first end of a run and half of the others, the last packets that are not lost on both lines
+        are lost on the leading line alone, and the other line sends its copies and its end 20 to 250 cycles
+        behind, so that they come after the leading line's session end, within GAP_WAIT or after it.
+        """
         rng = self.rng
         exchange = self.bench.exchange
         publisher = self.bench.publisher
+        packets = []
         for _ in range(rng.randint(1, 3)):
             packet = exchange.packet(feed, self.sizes(rng.choice(("single", "mixed"))))
             fates = ("lost", "lost") if rng.random() < 0.4 else self.fates(segment)
+            packets.append([packet, fates])
+        end_fates = rng.choice((("good", "good"), ("good", "lost"), ("lost", "good"), ("udp", "good"),
+                                ("good", "fcs")))
+
+        # One line ahead and the other behind
+        offsets = list(publisher.offsets)
+        if not self.ended or self.end_rng.random() < 0.5:
+            if offsets[0] != offsets[1]:
+                lead = offsets.index(min(offsets))
+            else:
+                lead = self.end_rng.randrange(LINES)
+            late = 1 - lead
+            lost = self.end_rng.randint(1, len(packets))
+            lag = self.end_rng.randint(20, 250)
+            for entry in packets[-lost:]:
+                if entry[1] != ("lost", "lost"):
+                    fates = ["good", "good"]
+                    fates[lead] = "lost"
+                    entry[1] = tuple(fates)
+            end_fates = tuple("good" if line == lead else end_fates[line] for line in range(LINES))
+            publisher.offsets = list(offsets)
+            publisher.offsets[late] = max(offsets[late], offsets[lead] + lag)
+            self.end_plans.append(dict(feed=feed, lead=lead, lost=lost, lag=publisher.offsets[late] - offsets[lead]))
+            self.bench.log.info("feed %d ends with its last %d packets lost on line %s, line %s %d cycles behind",
+                                feed, lost, "AB"[lead], "AB"[late], publisher.offsets[late] - offsets[lead])
+        for packet, fates in packets:
             publisher.publish(packet, fates=fates)
-        fates = rng.choice((("good", "good"), ("good", "lost"), ("lost", "good"), ("udp", "good"),
-                            ("good", "fcs")))
-        publisher.publish(exchange.end_session(feed), fates=fates)
+        publisher.publish(exchange.end_session(feed), fates=end_fates)
+        publisher.offsets = offsets
         segment.ends.append(feed)
         self.active.remove(feed)
         self.ended.append(feed)
@@ -440,31 +476,99 @@ class StressCheck:
         return copies
 
     def check_requested(self):
-        """With no store refusal a gap is declared lost only after its requests, the first of which asks
-        for the marker's first message. A session end declares its gaps at once, so a feed's markers after
-        its session end came in are left out."""
+        """With no store refusal a gap is declared lost only after requests for the marker's first message:
+        REQUEST.TRIES of them, the last one at least a REQUEST_WAIT before the marker. Gaps below a session
+        end are no exception. A marker can wait in the output FIFO past a host command that starts a new
+        gap at the same message, so around such a command only the first try is required. Returns per
+        marker the cycle of its last try where the whole rule was checked."""
         bench = self.bench
-        ends = {}
-        for record in self.board.records():
-            if record.packet is not None and record.packet.end and record.block_cycles:
-                feed = record.packet.feed
-                ends[feed] = min(ends.get(feed, 10**12), record.block_cycles[0])
+        # The wait starts when the decision sends the try, up to REQUEST_LAG before its frame is seen, and
+        # can end a tick early.
+        wait = bench.timer_cycles(bench.request_wait - 1) - REQUEST_LAG
         asked = collections.defaultdict(list)
         for request in bench.requests:
             feed = bench.exchange.feed_by_session(request["session"])
             if feed is not None:
                 asked[(feed.index, request["seq"])].append(request["cycle"])
+        last_tries = {}
         problems = 0
         for feed, markers in self.board.gaps.items():
+            closing = self.command_cycles(feed, closing=True)
             for first, count, cycle in markers:
-                if cycle >= ends.get(feed, 10**12):
-                    continue
-                if not any(asked_at < cycle for asked_at in asked[(feed, first)]):
+                tries = sorted(asked_at for asked_at in asked[(feed, first)] if asked_at < cycle)
+                commanded = bool(tries) and any(tries[0] - REQUEST_LAG < issued < cycle for issued in closing)
+                wrong = None
+                if not tries:
+                    wrong = f"no request for {first} before it"
+                elif commanded:
+                    pass
+                elif len(tries) < bench.request_tries:
+                    wrong = f"{len(tries)} requests for {first} before it, where REQUEST.TRIES is {bench.request_tries}"
+                elif cycle < tries[-1] + wait:
+                    wrong = f"{cycle - tries[-1]} cycles after the last request for {first}"
+                else:
+                    last_tries[(feed, first, cycle)] = tries[-1]
+                if wrong:
                     problems += 1
                     if problems <= 10:
-                        bench.error(f"feed {feed}: gap marker for {first}+{count} in cycle {cycle} with no request "
-                                    f"for {first} before it")
-        return problems
+                        bench.error(f"feed {feed}: gap marker for {first}+{count} in cycle {cycle} with {wrong}")
+        return last_tries
+
+    def check_below_ends(self, last_tries):
+        """Gap markers of the feeds that ended their session, against every good copy below the end.
+
+        A copy that ended good while its gap was still being requested, up to one REQUEST_WAIT after the
+        last try, must have been taken, unless the chain rules may have freed it (maybe_not_adjacent).
+        Returns the number of copies so checked and of those the rules may have freed."""
+        bench = self.bench
+        wait = bench.timer_cycles(bench.request_wait - 1) - REQUEST_LAG - JUDGE_SLACK
+        checked = excused = problems = 0
+        for feed in self.stress.ended:
+            exchange = bench.exchange.feeds[feed]
+            copies = []
+            damaged = []
+            for record in self.board.records():
+                packet = record.packet
+                if packet is None or packet.feed != feed or packet.end or record.end_cycle is None:
+                    continue
+                if record.good and packet.messages:
+                    copies.append((record.end_cycle, packet.seq, packet.last, id(record)))
+                elif not record.good and record.block_cycles:
+                    damaged.append((record.block_cycles[0], record.end_cycle))
+            markers = self.board.gaps.get(feed, [])
+            freed = maybe_not_adjacent(copies, damaged, markers, exchange.first_seq, JUDGE_SLACK)
+            for first, count, cycle in markers:
+                last_try = last_tries.get((feed, first, cycle))
+                if last_try is None:
+                    continue
+                bound = last_try + wait
+                for end_cycle, seq, last, key in copies:
+                    if end_cycle >= bound or last <= first or seq >= first + count:
+                        continue
+                    checked += 1
+                    if key in freed:
+                        excused += 1
+                        continue
+                    problems += 1
+                    if problems <= 10:
+                        bench.error(f"feed {feed} (session end at {exchange.end_seq}): gap marker for {first}+{count} "
+                                    f"in cycle {cycle} covers [{seq}, {last}), of which a good copy ended in cycle "
+                                    f"{end_cycle}, before the last request for {first} in cycle {last_try} had "
+                                    f"waited its REQUEST_WAIT")
+        return checked, excused
+
+    def copies_after_ends(self):
+        """Good copies of messages below a session end that ended after the end's first good copy."""
+        records = self.board.records()
+        late = 0
+        for feed in self.stress.ended:
+            ends = [record.end_cycle for record in records if record.packet is not None and record.packet.feed == feed
+                    and record.packet.end and record.good]
+            if ends:
+                late += sum(1 for record in records if record.packet is not None and record.packet.feed == feed
+                            and not record.packet.end and record.packet.messages and record.good
+                            and record.end_cycle > min(ends))
+        return late
 
     def check_retries(self):
         """Requests of one gap: first on REQUEST.LINE, then alternating, at most TRIES, REQUEST_WAIT apart.
@@ -584,8 +688,10 @@ class StressCheck:
                         bench.error(f"request in cycle {request['cycle']} for {request['seq']}+{request['count']} "
                                     f"of feed {feed.index}: line {line} brought it good in cycle {end_cycle}")
                         break
+        summary["copies_after_ends"] = self.copies_after_ends()
         if not counters["DECIDE_NO_CELLS"]:
-            self.check_requested()
+            last_tries = self.check_requested()
+            summary["below_ends_checked"], summary["below_ends_excused"] = self.check_below_ends(last_tries)
         self.check_retries()
         self.check_cancels()
         for jumps in board.jumps_left.values():
@@ -744,6 +850,7 @@ async def finish_stress(stress, end_open=False):
     summary["counters"] = {name: value for name, value in counters.items() if value}
     summary["feed_state"] = states
     summary["commands"] = collections.Counter(command.kind for command in stress.commands)
+    summary["ends_behind"] = stress.end_plans
     summary["segments"] = len(stress.segments)
     summary["stalls"] = bench.stream.stalls
     bench.record(summary=summary, cycles=bench.cycle)
