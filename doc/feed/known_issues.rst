@@ -111,7 +111,11 @@ Targets and checks not met or not run
        that no request asks for a message that came good is then off too.
        Copies are freed as not adjacent in most runs (172 to 369 in the 25G
        stress runs), so only the server's copies and the rule that every
-       declared gap was requested first still hold there.
+       declared gap had its ``REQUEST.TRIES`` requests and their wait still
+       hold there. On the feeds that end their session the markers are
+       checked against each good copy instead, and only copies that the
+       chain rules may have freed are excused (Feed handler top-level test
+       plan, Tests). The other feeds keep the run-wide excuse.
        test_stress_pressure refuses packets on purpose and keeps neither.
    * - Stress runs outside the checks
      - The stress modules inject no line faults, truncated or aborted

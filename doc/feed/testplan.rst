@@ -177,13 +177,21 @@ on the gap timers.
      - Packets of another session dropped and counted, ``SESSION_MISMATCH``
        and its interrupt and clear. A session end gives its marker, and the
        feed drops packets until it is enabled again. A session end on line A
-       200 cycles after a packet held above a packet lost on both lines,
-       before ``GAP_WAIT`` ends: the lost messages are recovered or covered
-       by a gap marker, and the held messages are delivered, all before the
-       session-end marker. A session end with a gap below a held packet and
-       the packet just below the end lost on both lines gives, with no
-       request, a gap marker, the held messages, a second gap marker and the
-       session-end marker.
+       alone, 200 cycles after a packet held above a packet lost on both
+       lines and before ``GAP_WAIT`` ends: ``FEED_STATE`` shows ``ENDED``
+       with the gap waiting, one request goes out ``GAP_WAIT`` after the held
+       packet (``FEED_STATE`` then shows the request and one try), and the
+       server's answer, the held messages and the session-end marker follow
+       with no gap marker. A session end on both lines with a gap below a
+       held packet and the packet just below the end lost on both lines, at
+       the reset timer values: each gap gets one request ``GAP_WAIT`` after
+       it opens, the second only once the first is filled, and the answers
+       fill both ahead of the marker. With a silent server and shortened
+       timers each gap gets two tries, on lines A and B ``REQUEST_WAIT``
+       apart, and its gap marker comes no sooner than one ``REQUEST_WAIT``
+       after the second, so the stream holds a gap marker, the held
+       messages, a second gap marker and the session-end marker, with
+       ``GAP_LOST`` raised.
    * - ``test_commands``
      - ``DISABLE`` and ``ENABLE``, ``SET_EXPECTED`` forward and back, and
        ``LEARN`` in mid-traffic: the stream jumps once where the command
@@ -278,11 +286,15 @@ on the gap timers.
        pattern or held low for up to 1,000 cycles (2,500 at 10G). At loads
        at or above the line rate both line queues grow, and losses and
        server answers on one line add to the skew, up to about 3,000 cycles
-       in some seeds. Two feeds end their session, some over a loss just
-       below the end. The run
-       must reach a cancelled packet, filled and lost gaps, requests,
-       heartbeats, stored packets and, at 25G, a used standby copy, with no
-       store refusal.
+       in some seeds. Two feeds end their session, some over a loss on both
+       lines just below the end. In the first end of each run and half of
+       the others, the last packets that are not lost on both lines are lost
+       on the leading line alone, and the other line sends its copies and its
+       end 20 to 250 cycles behind, so they arrive after the session end,
+       within ``GAP_WAIT`` or after it. The run must reach a cancelled
+       packet, filled and lost gaps, requests, heartbeats, stored packets, a
+       good copy below a session end that came after it and, at 25G, a used
+       standby copy, with no store refusal.
    * - ``test_stress_commands``
      - The same with ``DISABLE`` (``ENABLE`` 500 to 6,000 cycles later),
        ``SET_EXPECTED`` up to 200 messages ahead or 60 back, ``LEARN`` and
@@ -327,10 +339,26 @@ applied that did not come while the feed was disabled. A gap marker over a
 copy that came good well before it is an error unless a host command on the
 feed came after that copy, and for a server's copy unless the store refused a
 packet, for a line's copy unless a packet was refused or freed as not
-adjacent. The requests of one gap (the same first message, no host command
-between them) start on ``REQUEST.LINE``, alternate, number at most
-``REQUEST.TRIES``, are at least one ``REQUEST_WAIT`` less one tick apart and
-never reach past the exchange's last message. A cancelled packet must be
+adjacent. With no store refusal, every gap marker, below a session end
+too, must follow ``REQUEST.TRIES`` requests for its first message and come at
+least one ``REQUEST_WAIT`` less one tick after the last of them, allowing for
+the frame time of that request. Where a host command on the feed falls
+between the first of them and the marker, only one request is required,
+because a marker that waits in the output FIFO can pass a command that starts
+a new gap at the same message. On a feed that ended its session a gap marker
+may cover no message of which a good copy, from a line or the server, ended
+before the last request's wait ran out, less 100 cycles for the copy's
+verdict, unless the chain rules may have freed that copy. The reference model
+finds those copies from the order in which good copies ended. A copy is taken
+for sure when every message below it was settled (taken from such a copy, or
+covered by a gap marker) 100 cycles before it ended, when it overlaps or
+adjoins a copy taken for sure, or when no other copy lies above the first
+unsettled message, so no held chain is there to miss. A copy that ends while
+a damaged copy of the feed is on the line may be freed beside a standby copy,
+so it is never taken for sure. The requests of one gap (the same first
+message, no host command between them) start on ``REQUEST.LINE``, alternate,
+number at most ``REQUEST.TRIES``, are at least one ``REQUEST_WAIT`` less one
+tick apart and never reach past the exchange's last message. A cancelled packet must be
 explained by a copy of its feed that a line damaged, begun before the packet's
 first transfer and ended before its last (by time, since a bit flipped under a
 bad FCS can change the range the header shows). The counters must agree with
