@@ -75,8 +75,8 @@ Targets and checks not met or not run
      - The route model leaves out session ends and host commands, ``LEARN``
        among them (Feed handler models), and the decision-pipeline model
        leaves out these and heartbeats (Feed handler design, Pipeline model).
-       The session-end drain of a held chain and an open gap, a ``LEARN``
-       whose packet is stored and the flush of a chain being read are
+       The gap below a session end and its marker, a ``LEARN`` whose packet
+       is stored and the flush of a chain being read are
        therefore checked only by the unit and top-level tests and the
        mutant rows on their lines.
    * - Output unit figures after the flush was added
