@@ -317,6 +317,31 @@ on the gap timers.
      - A session end on both lines: ``FEED_STATE`` shows ``ENDED`` and not
        ``ENABLED``, since an ended feed takes no packets, and ``ENABLE``
        gives 0x1.
+   * - ``test_end_corners``
+     - Session ends that find messages missing below them, with each copy
+       placed on its line by cycle and the gap timers shortened. A's end is
+       decided while B's copy of the missing packet is cut through, ending
+       good or with a bad FCS, or while a standby copy waits for the verdict.
+       B brings a bad copy below the end and then a good one above it, fills
+       a loss below a held chain, or alone carries the end. A's copy of the
+       end is bad. A quota of 2 cells refuses a copy below the end after the
+       end, which declares its gap lost at once, and before it, which only
+       drops the copy. Four feeds end at once with losses on different
+       lines, five feeds have their gaps requested at once (answered or
+       ignored), and heartbeats, packets reaching past the end and second
+       copies of the end are dropped. The end comes between a request and its
+       retry, over a heartbeat's gap, with ``TRIES`` 0 and with
+       ``REQUEST_MAX`` 3, before a late answer, behind a full output, on a
+       learning feed, from the server and across sequence number 2^32. B's
+       copy of a range being cut through is still being stored when the
+       marker goes, B's copy below the end is malformed, and a second server
+       answer is refused beside the first. A reset while the gap waits leaves
+       nothing to send, and ``DISABLE``, ``SET_EXPECTED`` and ``LEARN``
+       written while it waits take effect only after the marker, as do two
+       commands written one after the other, while another feed's command is
+       applied at once. Each case checks the exact stream, requests and
+       counters, and request times within a tick of ``GAP_WAIT`` after the
+       gap opened or ``expected`` last rose.
 
 The four stress modules share their end checks. The walk above runs on every
 feed. A jump of a host command is taken only where the stream leaves its own
@@ -393,6 +418,10 @@ Cover points
    * - Held chain made the front chain, copy freed inside the range in
        flight, front chain extended above ``expected``
      - ``test_rm_cases``
+   * - Session end with messages missing below it: copies in flight, bad,
+       held, refused or late, several feeds, strays, timer settings, a
+       reset and each host command while its gap waits
+     - ``test_end_corners``
 
 The testbench counts these points while the tests run and writes the counts
 beside each test's results, one name per point and case (for example
