@@ -27,6 +27,18 @@ Failing tests and surviving faults
    * - ``test_targets.test_latency_25g``
      - The same latency miss, measured over a mix of message sizes on all 8
        feeds.
+   * - ``test_end_corners.test_ends_answered_25g``,
+       ``test_end_corners.test_ends_answered_10g``,
+       ``test_end_corners.test_ends_lost_25g``,
+       ``test_end_corners.test_ends_lost_10g``
+     - A second copy of a session end that reaches the block a few cycles
+       after the first is dropped without a count, where the Session end
+       section asks for ``DECIDE_DISABLED``. These runs send line B's copy
+       of each of five ends 0 to 5 cycles after line A's and read
+       ``DECIDE_DISABLED`` 0 where 5 are due. A probe outside the suite
+       counted none of the copies 0 to 8 cycles behind at 25G and 0 to 6
+       behind at 10G, and counted those 12 or more cycles behind. The stream,
+       the requests and the other counters are right.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -291,6 +303,21 @@ Features not built and weaknesses
        a cycle with a chance of 1, 0.5 and 0.2, passed without an
        assertion, but the depth of four records a line still rests on the
        wait budget and not on a proof.
+   * - ``ENABLED`` while a session end waits for its marker
+     - Between a session end and its marker the feed still takes data
+       packets below the end, but ``FEED_STATE`` reads ``ENDED`` without
+       ``ENABLED`` (0x102 while the gap waits, test_end_corners), and the
+       register map defines ``ENABLED`` as set while the feed takes packets.
+       The tests do not check ``ENABLED`` in this window.
+   * - Counters of a copy freed after a session end's marker
+     - The Session end section says that a packet stored only after the
+       marker is freed, but names no counter for it, while the register map
+       counts a stored packet with nothing new freed at its end as
+       ``DECIDE_DUPLICATE``. In test_end_corners.test_copy_stored at 25G,
+       line B's 8 copies were stored, 2 were counted as
+       ``DECIDE_DUPLICATE`` and the other 6, at least 4 of which ended after
+       their feed's marker reached the stream, in no counter. The test does
+       not check these counters.
    * - Session mismatch on a damaged packet
      - The session is compared at the header, before the packet's verdict.
        A copy whose session bytes were damaged on the line counts as a
