@@ -21,6 +21,9 @@ REQUEST_SLACK = 400
 
 def trailer_fcs_errors(driver):
     """Copies sent with fate fcs get their flipped bit in the FCS itself, so their header stays the packet's own."""
+    if getattr(driver, "fcs_in_trailer", False):
+        return
+    driver.fcs_in_trailer = True
     wire_bytes = driver._wire_bytes
 
     def damaged(record):
