@@ -38,7 +38,10 @@ Failing tests and surviving faults
        ``DECIDE_DISABLED`` 0 where 5 are due. A probe outside the suite
        counted none of the copies 0 to 8 cycles behind at 25G and 0 to 6
        behind at 10G, and counted those 12 or more cycles behind. The stream,
-       the requests and the other counters are right.
+       the requests and the other counters are right. The cover points
+       ``five ends with gaps on both lines then answered`` and
+       ``five ends with gaps on both lines then declared lost`` count only
+       when these runs pass, so they are missed with them.
 
 Targets and checks not met or not run
 -------------------------------------
