@@ -310,12 +310,6 @@ Features not built and weaknesses
        a cycle with a chance of 1, 0.5 and 0.2, passed without an
        assertion, but the depth of four records a line still rests on the
        wait budget and not on a proof.
-   * - ``ENABLED`` while a session end waits for its marker
-     - Between a session end and its marker the feed still takes data
-       packets below the end, but ``FEED_STATE`` reads ``ENDED`` without
-       ``ENABLED`` (0x102 while the gap waits, test_end_corners), and the
-       register map defines ``ENABLED`` as set while the feed takes packets.
-       The tests do not check ``ENABLED`` in this window.
    * - Counters of a copy freed after a session end's marker
      - The Session end section says that a packet stored only after the
        marker is freed, but names no counter for it, while the register map
