@@ -146,14 +146,21 @@ def code_lines(path):
         yield number, text
 
 
-def mutate(text, only=None):
-    """First operator of the fixed list (or the one named) that changes the line, and the new line."""
+def mutate(text, only=None, place=1):
+    """First operator of the fixed list (or the one named) that changes the line, and the new line.
+
+    A named operator may be applied at a later match on the line than the first.
+    """
     code, marker, comment = text.partition("//")
     for name, pattern, replacement in OPERATORS:
         if only and name != only:
             continue
-        new, count = re.subn(pattern, replacement, code, count=1)
-        if count and new != code:
+        matches = list(re.finditer(pattern, code))
+        if len(matches) < place:
+            continue
+        match = matches[place - 1]
+        new = code[:match.start()] + match.expand(replacement) + code[match.end():]
+        if new != code:
             return name, new + marker + comment
     return None, None
 
@@ -236,7 +243,12 @@ def chosen(pool, requests):
     rows = []
     for request in requests:
         file, _, rest = request.partition(":")
-        number, _, operator = rest.partition(":")
+        number, _, rest = rest.partition(":")
+        operator, _, place = rest.partition(":")
+        if place and (not operator or not place.isdigit() or int(place) < 1):
+            print(f"{request}: a place on the line needs an operator and a number from 1", file=sys.stderr)
+            return None
+        place = int(place or 1)
         row = by_key.get(f"{file}:{number}")
         if row is None:
             print(f"{file}:{number} is not a free candidate line", file=sys.stderr)
@@ -245,9 +257,9 @@ def chosen(pool, requests):
             if operator not in names:
                 print(f"{operator} is not on the operator list", file=sys.stderr)
                 return None
-            _, new = mutate(row["old"], operator)
+            _, new = mutate(row["old"], operator, place)
             if new is None:
-                print(f"{operator} does not change {file}:{number}", file=sys.stderr)
+                print(f"{operator} does not change {file}:{number} at place {place}", file=sys.stderr)
                 return None
             row = dict(row, operator=operator, new=new.strip(), kind=kind_of(row["old"], operator))
         rows.append(row)
@@ -290,9 +302,10 @@ def main():
                         help="rows the table should hold, half of them control")
     parser.add_argument("--seed", help="default: the block's own seed")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
-    parser.add_argument("--line", action="append", default=[], metavar="FILE:LINE[:OPERATOR]",
+    parser.add_argument("--line", action="append", default=[], metavar="FILE:LINE[:OPERATOR[:N]]",
                         help="add a row at this candidate line instead of drawing, with the named "
-                             "operator of the fixed list or the first that changes the line")
+                             "operator of the fixed list (at its Nth match on the line) or the "
+                             "first that changes the line")
     parser.add_argument("--retire", action="append", default=[], metavar="ID",
                         help="move a row whose last run gave line gone or no build to the retired list")
     args = parser.parse_args()
