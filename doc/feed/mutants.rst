@@ -8,10 +8,10 @@ is applied to a temporary copy of the repository and run there. The shipped
 RTL has no switch, define or parameter that turns a fault on.
 
 The feed handler has a table of its own, ``dv/mutants/feed_mutants.csv``, with
-30 drawn faults, half of them in control logic, and 8 more placed on the logic
-of later mends of the decision unit, the output unit and the store. Its rows
-are named ``F01`` and up, so they never share a name with the engine's ``M``
-rows. The table is committed before any run. A row whose old text is no
+30 drawn faults, half of them in control logic, and 14 more placed on the
+logic of later mends of the decision unit, the output unit and the store. Its
+rows are named ``F01`` and up, so they never share a name with the engine's
+``M`` rows. The table is committed before any run. A row whose old text is no
 longer in its file, or whose fault does not build, fails the run and stays in
 the table until it is moved to the line that now holds the same code or is
 retired with ``draw.py --retire``, which puts it on the retired list that both
@@ -185,7 +185,7 @@ Every row of the table then had a killing test and none was waived.
 Rows moved by the mends
 -----------------------
 
-Two mends rewrote the lines of two rows. Each row now names the new line and
+Mends rewrote the lines of five rows. Each row now names the new line and
 makes the same fault there.
 
 .. list-table::
@@ -203,20 +203,40 @@ makes the same fault there.
      - ``gft_feed_decide.sv``
      - ``verdict_to_pipe`` takes the good verdict from the line's route
        record, and its ``!=`` against a data packet becomes ``==``.
+   * - F39
+     - ``gft_feed_decide_pipe.sv``
+     - ``end_taken`` now tests the packet kind on its second line, and the
+       ``==`` against a data packet becomes ``!=`` there.
+   * - F40
+     - ``gft_feed_decide_pipe.sv``
+     - On the same second line of ``end_taken``, the ``&&`` before
+       ``compare.end_le_heartbeat`` becomes ``||``.
+   * - F42
+     - ``gft_feed_decide_pipe.sv``
+     - The session end's ``timer_load`` now spans two lines, and the ``&&``
+       that starts the second becomes ``||``.
 
 Rows for the mends
 ------------------
 
-A draw reaches new logic only by chance, so rows F31 to F38 were placed on
-chosen lines of four mends with ``python3 dv/mutants/draw.py --block feed
+A draw reaches new logic only by chance, so rows F31 to F46 were placed on
+chosen lines of five mends with ``python3 dv/mutants/draw.py --block feed
 --line FILE:LINE``, which gives each line the first operator of the fixed
-list that changes it, as a draw would. F38's line has the same text as
-another line of its file, so ``draw.py`` does not take it. Its row was written
-into the table with the operator a draw would give it, and the run finds it
-by its line number alone, so any edit above it makes it fail as line gone
-until its number is brought up to date. All eight are listed in
-``dv/mutants/chosen.csv``, so a later draw does not count them in the 15
-control and 15 data rows of the drawn share.
+list that changes it, as a draw would. Where that first change is not the
+bug we want, the row names an operator of the list and, if needed, which of
+its matches on the line it changes (``--line FILE:LINE:and-or:2`` for F41).
+F38's line has the same text as another line of its file, so ``draw.py``
+does not take it. Its row was written into the table with the operator a
+draw would give it, and the run finds it by its line number alone, so any
+edit above it makes it fail as line gone until its number is brought up to
+date. All of these rows are listed in ``dv/mutants/chosen.csv``, so a later
+draw does not count them in the 15 control and 15 data rows of the drawn
+share.
+
+F31 and F32 were placed on a session-end drain that the decision unit no
+longer has, so their lines are gone. They were retired with ``draw.py
+--retire`` after a run found them line gone. F41 and F43 are placed on the
+code that now decides when the session-end marker goes.
 
 .. list-table::
    :header-rows: 1
@@ -226,22 +246,11 @@ control and 15 data rows of the drawn share.
      - Unit
      - Fault
      - Killed by
-   * - F31
-     - ``decide``
-     - A gap timer that runs out after a session end no longer drains, so
-       the open gap is neither declared lost nor followed by the end
-       marker.
-     - ``test_decide.test_session_end``
-   * - F32
-     - ``decide``
-     - A session-end drain sends the end marker while a held chain is
-       still owed below it.
-     - ``test_decide.test_session_end_drains``
    * - F33
      - ``decide``
      - A line's older route record takes every verdict and one that never
        came, so the next packet's verdict overwrites the one before it.
-     - ``test_decide_commands.test_command_in_every_phase_of_a_delivery``
+     - ``test_decide.test_cut_and_duplicates``
    * - F34
      - ``decide``
      - A line's oldest store record that waits for its stored pulse is
@@ -266,6 +275,48 @@ control and 15 data rows of the drawn share.
      - ``decide``
      - A packet routed to the store sets learning instead of ending it.
      - ``test_decide_commands.test_command_in_every_phase_of_a_delivery``
+   * - F39
+     - ``decide``
+     - While the session-end marker is due, data packets below the end are
+       dropped as disabled, as if the feed had ended.
+     - ``test_decide_end.test_end_copies_below_taken``
+   * - F40
+     - ``decide``
+     - While the session-end marker is due, a data packet that reaches past
+       the end is taken as well.
+     - ``test_decide_end.test_end_straddling_copies_dropped``
+   * - F41
+     - ``decide``
+     - With no chain held, the marker goes when the gap timer runs out
+       although messages below the end are still missing, and a learning
+       feed's gap timer sends a marker with no session end.
+     - ``test_decide_end.test_end_gap_waits_then_requests``
+   * - F42
+     - ``decide``
+     - The session-end verdict restarts the timer of an open gap with no
+       chain held above it.
+     - ``test_decide_end.test_end_over_request_gap``
+   * - F43
+     - ``decide``
+     - When the timer runs out with nothing missing below the end, no
+       marker is sent.
+     - ``test_decide_end.test_end_copies_below_taken``
+   * - F44
+     - ``decide``
+     - A store refusal declares its gap lost only when that gap is the empty
+       one before a session-end marker.
+     - ``test_decide.test_store_refusal``
+   * - F45
+     - ``decide``
+     - A store refusal whose lost event meets a cut-through packet of the
+       feed in flight, with no front chain, is dropped instead of retried,
+       so its gap is never declared lost.
+     - Survived
+   * - F46
+     - ``decide``
+     - At a session end an open gap with no chain held gets no wait, and the
+       empty gap waits ``GAP_WAIT`` for its marker.
+     - ``test_decide_end.test_end_copies_below_taken``
 
 Run on the merged design
 ------------------------
@@ -284,6 +335,37 @@ The table was run again on this design, after three later mends of the
 decision unit (the lost mark of a store refusal, LEARN on packets still being
 stored, and host commands merged per feed). Rows whose lines moved were set to
 their new lines first. All 38 rows applied and were killed, in 671 s. F33,
-F35 and F38 are now caught first by
-``test_decide_commands.test_command_in_every_phase_of_a_delivery``, which the
-table names.
+F35 and F38 were caught first by
+``test_decide_commands.test_command_in_every_phase_of_a_delivery`` in that
+run.
+
+The mend that leaves the gap below a session end to the gap rules removed
+the lines of F31 and F32 and moved the other rows of the decision pipeline.
+The moved rows were set to their lines, F39 to F46 were added, and
+``python3 dv/mutants/run.py --block feed --jobs 2 --build build/mutants`` ran
+the table on the mend before its unit tests were merged. It took 954 s.
+F31 and F32 were line gone and were retired. The decision unit's baseline
+failed five tests written for the old session-end rule, and F39 to F42 and
+F45 survived, so that run failed.
+
+The same command then ran all 44 rows on the design after the merge of the
+decision unit's session-end tests, its checker assertions and two further
+mends of the rule, with F39, F40 and F42 moved to their rewritten lines. It
+took 789 s. Every unit's baseline passed, every row applied at its line, and
+43 rows were killed, six of them by a checker assertion before any test
+failed (F11, F12, F23, F24, F29 and F36). None is waived or proved
+equivalent. F39 to F44 and F46 are killed by the tests named in the table
+above, mostly those of ``test_decide_end``.
+
+F45 survived, so ``make mutants`` fails on it. The fault matters only when
+a lost event reaches stage 3 while a cut-through packet of its feed is in
+flight, which needs the route of that packet to pass through the pipeline
+just ahead of the lost event, and no decision unit test makes that happen.
+A probe in a scratch copy of the repository showed that the fault can be
+seen. The feed was given the gap [3, 7) below a held chain [7, +2), a packet
+[9, +2) was refused at the quota on line B, and the fill [3, +2) was asked
+for on line A 4 to 7 cycles later. Once the fill ends, the unmutated unit
+sends a gap marker for [5, +2) (Feed interface specification, Store and
+quotas), and the mutant sends none and leaves the gap waiting. The probe is
+not a project test, and F45 stays in the table as a survivor until a unit
+test kills it.
