@@ -75,8 +75,8 @@ Targets and checks not met or not run
      - The route model leaves out session ends and host commands, ``LEARN``
        among them (Feed handler models), and the decision-pipeline model
        leaves out these and heartbeats (Feed handler design, Pipeline model).
-       The session-end drain of a held chain and an open gap, a ``LEARN``
-       whose packet is stored and the flush of a chain being read are
+       The gap below a session end and its marker, a ``LEARN`` whose packet
+       is stored and the flush of a chain being read are
        therefore checked only by the unit and top-level tests and the
        mutant rows on their lines.
    * - Output unit figures after the flush was added
@@ -111,7 +111,11 @@ Targets and checks not met or not run
        that no request asks for a message that came good is then off too.
        Copies are freed as not adjacent in most runs (172 to 369 in the 25G
        stress runs), so only the server's copies and the rule that every
-       declared gap was requested first still hold there.
+       declared gap had its ``REQUEST.TRIES`` requests and their wait still
+       hold there. On the feeds that end their session the markers are
+       checked against each good copy instead, and only copies that the
+       chain rules may have freed are excused (Feed handler top-level test
+       plan, Tests). The other feeds keep the run-wide excuse.
        test_stress_pressure refuses packets on purpose and keeps neither.
    * - Stress runs outside the checks
      - The stress modules inject no line faults, truncated or aborted
