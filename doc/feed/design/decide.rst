@@ -599,6 +599,15 @@ readback.
    * - ``test_reserve_refusal_keeps_gap``
      - A packet above an open gap refused for the reserve alone, then the
        fill stored through the reserve. Fails, see the store refusal rule.
+   * - ``test_refusal_meets_cut_fill``, ``test_refusal_meets_stored_fill``
+     - A packet above an open gap refused at the quota, with a fill of the
+       gap routed -3 to 11 cycles after it and cut through, or -10 to 9
+       cycles after it and stored, so that it is the front chain at once.
+       The lost event reaches stage 3 before the fill, two or three cycles
+       behind the fill's route or stored pulse, and after its verdict or
+       delivery. The rule model takes both packets in the order stage 3
+       decided them and gives the gap marker, which is the whole gap or what
+       the fill left of it.
    * - ``test_feed_round_robin``
      - Timer events of feeds 7 and 1 wait together behind a request of feed 0
        and are served in the order 1, 7.
