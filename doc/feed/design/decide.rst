@@ -598,7 +598,7 @@ readback.
        packet at ``expected`` is stored through the reserve.
    * - ``test_reserve_refusal_keeps_gap``
      - A packet above an open gap refused for the reserve alone, then the
-       fill stored through the reserve. Fails, see the store refusal rule.
+       fill stored through the reserve.
    * - ``test_refusal_meets_cut_fill``, ``test_refusal_meets_stored_fill``
      - A packet above an open gap refused at the quota, with a fill of the
        gap routed -3 to 11 cycles after it and cut through, or -10 to 9
