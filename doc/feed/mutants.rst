@@ -157,11 +157,10 @@ The rows of both units were then run again with::
    python3 dv/mutants/run.py --block feed --jobs 4 decide request
 
 The run took 64 s, and all ten rows were killed, the seven that the first
-run killed by the same tests as before. The decision unit's baseline has one
-failing test, ``test_reserve_refusal_keeps_gap``, which checks a refusal rule
-that the unit does not meet yet (Feed handler design, Decision unit). It
-kills no row, but the run fails until the test passes or is listed as a known
-issue.
+run killed by the same tests as before. The decision unit's baseline then had one
+failing test, ``test_reserve_refusal_keeps_gap``, which checked a refusal rule
+that the unit did not meet yet (Feed handler design, Decision unit). It killed
+no row, and it passes on the current design.
 
 .. list-table:: Former survivors in the second run
    :header-rows: 1
@@ -305,13 +304,13 @@ code that now decides when the session-end marker goes.
      - ``decide``
      - A store refusal declares its gap lost only when that gap is the empty
        one before a session-end marker.
-     - ``test_decide.test_store_refusal``
+     - ``test_decide_refusal.test_refusal_meets_cut_fill``
    * - F45
      - ``decide``
      - A store refusal whose lost event meets a cut-through packet of the
        feed in flight, with no front chain, is dropped instead of retried,
        so its gap is never declared lost.
-     - Survived
+     - ``test_decide_refusal.test_refusal_meets_cut_fill``
    * - F46
      - ``decide``
      - At a session end an open gap with no chain held gets no wait, and the
@@ -357,15 +356,14 @@ failed (F11, F12, F23, F24, F29 and F36). None is waived or proved
 equivalent. F39 to F44 and F46 are killed by the tests named in the table
 above, mostly those of ``test_decide_end``.
 
-F45 survived, so ``make mutants`` fails on it. The fault matters only when
-a lost event reaches stage 3 while a cut-through packet of its feed is in
-flight, which needs the route of that packet to pass through the pipeline
-just ahead of the lost event, and no decision unit test makes that happen.
-A probe in a scratch copy of the repository showed that the fault can be
-seen. The feed was given the gap [3, 7) below a held chain [7, +2), a packet
-[9, +2) was refused at the quota on line B, and the fill [3, +2) was asked
-for on line A 4 to 7 cycles later. Once the fill ends, the unmutated unit
-sends a gap marker for [5, +2) (Feed interface specification, Store and
-quotas), and the mutant sends none and leaves the gap waiting. The probe is
-not a project test, and F45 stays in the table as a survivor until a unit
-test kills it.
+F45 survived that run. No decision unit test had a lost event reach stage 3
+while a cut-through packet of its feed was in flight. The tests of
+``test_decide_refusal`` were added for it. They sweep the offset between a
+refused packet and a fill of its gap, so that the lost event meets the fill in
+flight and the fill made the front chain, and compare the gap markers with the
+rule model. ``python3 dv/mutants/run.py --block feed --jobs 4 --build
+build/lead-mutants`` then ran all 44 rows on the design with those tests in
+721 s. Every unit's baseline passed, every row applied at its line, and all 44
+rows were killed. None is waived or proved equivalent. F44 and F45 are killed
+first by ``test_decide_refusal.test_refusal_meets_cut_fill``, the other rows
+by the tests named in the table.

@@ -89,8 +89,9 @@ again from the exchange's retransmission server. Its top level, file list
 - Gap wait, requests with retries that alternate lines and avoid a faulted
   line, gap markers for what is lost, quotas per feed and a reserve for the
   packet that fills a gap.
-- Heartbeats, session end, session mismatch, and the host commands enable,
-  disable, set expected and learn, applied between packets.
+- Heartbeats, session end (the messages missing below it recovered by the
+  gap rules before its marker), session mismatch, and the host commands
+  enable, disable, set expected and learn, applied between packets.
 
 | Document | Contents |
 | --- | --- |
