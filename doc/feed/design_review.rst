@@ -253,5 +253,9 @@ tests are in ``dv/feed/top`` and unit tests in ``dv/feed/unit``.
        the end waits ``GAP_WAIT``, is requested and is declared lost like
        any other gap. The marker follows once nothing below the end is
        missing.
-     - Top-level ``test_end_skew`` and ``test_end_request``, unit tests in
-       ``test_decide``
+     - Top-level ``test_end_skew.test_end_a_lead_25g`` and ``_10g`` (the
+       case above) and ``test_end_request.test_answered_25g`` and ``_10g``
+       (the same messages lost on both lines), with the other tests of both
+       modules and ``test_end_corners``. Unit tests
+       ``test_decide_end.test_end_copies_below_taken`` and
+       ``test_end_gap_waits_then_requests``
