@@ -36,7 +36,7 @@ Targets and checks not met or not run
        every ``make test``. The top-level test ``fault_hi_ber_25g_clear``
        (1,564,384 cycles, about 20 minutes) passed twice on the simulator.
    * - CI time
-     - ``.ci/run`` with both blocks took 74 minutes on eight cores in the last
+     - ``.ci/run`` with both blocks took 66 minutes on eight cores in the last
        clean-clone run, past the 30 minutes that it aims at. Coverage takes
        the most, with every test module run again from random initial state
        and the engine's top level from three states. Its runs are already
