@@ -454,14 +454,20 @@ module gft_feed_decide_pipe
                     && (compare.seq_le_expected || (state.learning && !state.in_flight));
               end
             end
+          end else begin
+            // Routed before the feed was disabled or ended: dropped here
+            events.decide_disabled = 1'b1;
           end
         end
 
         // A stored packet that ended good
         DECIDE_EV_STORED: begin
           // A packet routed before a LEARN is freed with the chains it freed
-          if (!state.enabled || (state.ended && !state.end_due) || stored_before_learn) begin
+          if (stored_before_learn) begin
             chain_standby = chain_free(event_in.feed, packet);
+          end else if (!state.enabled || (state.ended && !state.end_due)) begin
+            chain_standby          = chain_free(event_in.feed, packet);
+            events.decide_disabled = 1'b1;
           end else if (compare.end_le_expected
                        || (state.front.valid && compare.end_le_front_end)
                        || (state.held.valid && compare.held_start_le_seq && compare.end_le_held_end)) begin
