@@ -184,9 +184,14 @@ the MoldUDP64 header is a length error, and one that holds the header but ends
 before the UDP length is a feed packet that ends bad. Every other frame that
 is not a feed packet goes to the host.
 
-Packets of a disabled or ended feed are dropped (``DECIDE_DISABLED``). A packet
-whose session is not its feed's is dropped (``DECIDE_SESSION_MISMATCH``), sets
-the feed's bit in ``SESSION_MISMATCH`` and raises ``IRQ_STATUS.SESSION_MISMATCH``.
+Packets of a disabled or ended feed are dropped, and each is counted once
+(``DECIDE_DISABLED``). A packet whose header comes while the feed is disabled
+or ended counts at its header, whether it then ends good or bad. A heartbeat,
+a session-end copy or a stored data packet whose header came before counts at
+its end if it ends good, and is otherwise left to the counters of its error.
+A packet whose session is not its feed's is dropped
+(``DECIDE_SESSION_MISMATCH``), sets the feed's bit in ``SESSION_MISMATCH`` and
+raises ``IRQ_STATUS.SESSION_MISMATCH``.
 
 Message stream
 --------------
@@ -412,8 +417,8 @@ only when the last request's wait ends without progress does a gap marker
 for 3 to 6 come ahead of the session-end marker. A data packet that reaches
 past the end's sequence number, a heartbeat and a second copy of the session
 end are dropped (``DECIDE_DISABLED``). A packet that is stored only after the
-marker is freed. A feed that is still learning sends the marker alone. A
-host command waits until the marker has been sent.
+marker is freed (``DECIDE_DISABLED``). A feed that is still learning sends the
+marker alone. A host command waits until the marker has been sent.
 
 Host commands
 -------------
@@ -432,8 +437,10 @@ applied between packets, once nothing of the feed is being cut through.
      - The feed takes packets. Clears the ended state.
    * - ``DISABLE``
      - The feed takes no packets. Its stored packets are freed and its gap
-       closed without a marker. A ``LEARN`` that waits stays in force, so
-       after ``ENABLE`` the first data packet still sets ``expected``.
+       closed without a marker. A packet still being stored is freed at its
+       end (``DECIDE_DISABLED``) if the feed is still disabled then. A
+       ``LEARN`` that waits stays in force, so after ``ENABLE`` the first
+       data packet still sets ``expected``.
    * - ``SET_EXPECTED``
      - ``expected`` takes the value of ``CMD_VALUE``. Stored packets are freed
        and the gap closed without a marker. It ends a ``LEARN`` that waits.
@@ -450,7 +457,8 @@ applied between packets, once nothing of the feed is being cut through.
 the output has been given for the feed. A chain of them being read stops at
 the end of the packet being read, and the feed's chains and gap markers still
 waiting for the output are dropped. From then on the strategy gets only what
-had left the store, at most the 2 KiB output FIFO and that packet.
+had left the store, at most the 2 KiB output FIFO and that packet. The stored
+packets that a command frees count in no counter.
 ``COMMAND_PENDING`` stays set until the output has stopped the chain or has
 reached the first of the feed's waiting chains and markers. After ``DISABLE``,
 ``expected`` is the first message the output did not deliver, so a feed that
