@@ -244,7 +244,11 @@ class RuleModel:
                     state.standby = None
             self.after(record.feed, result)
             return result
-        if record.kind == DATA or record.ignore or not good or not state.enabled or state.ended:
+        if record.kind == DATA or record.ignore or not good:
+            return result
+        # Routed while the feed took packets, judged after it stopped
+        if not state.enabled or state.ended:
+            self.count("decide_disabled")
             return result
         if record.kind == HEARTBEAT:
             self.count("decide_heartbeat")
@@ -269,8 +273,11 @@ class RuleModel:
         state = self.feeds[record.feed]
         seq, end = record.seq, record.end
         packet = Chain([head], seq, end)
-        if not state.enabled or (state.ended and not state.end_due) or state.learning:
+        if state.learning:
             result.freed.append(packet)
+        elif not state.enabled or (state.ended and not state.end_due):
+            result.freed.append(packet)
+            self.count("decide_disabled")
         elif (end <= state.expected
               or (state.front is not None and end <= state.front.end)
               or (state.held is not None and state.held.start <= seq and end <= state.held.end)):
