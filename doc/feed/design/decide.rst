@@ -133,8 +133,10 @@ Each line keeps the record of its packet from the route decision to the
 verdict: feed, ``seq``, end, kind, route, whether it was ignored (wrong
 session, disabled or ended feed), whether a LEARN of its feed was applied
 after its route, and the verdict with its good bit once it has come.
-Verdicts of STORE and DROP packets, and stored pulses of bad packets, are
-taken outside the pipeline.
+Verdicts of STORE packets, of dropped data packets, of ignored packets and of
+bad heartbeats and session ends, and stored pulses of bad packets, are taken
+outside the pipeline. So a packet counted at its route never reaches a verdict
+decision.
 
 A line holds two route records, oldest first. The parser holds a packet's
 last word until its verdict and a packet's payload until its route is known,
@@ -307,8 +309,9 @@ routes" and "Gaps and recovery", made exact as follows.
   ends the gap can already be in stage 3, so in that cycle the end wins.
 * Before the store's initialization ends, a packet that would be stored is
   dropped without asking and counts ``decide_no_cells``.
-* Stored pulse, in this order: a disabled feed, an ended one with no marker
-  due, or a packet routed to the store before a LEARN frees the packet. An
+* Stored pulse, in this order: a packet routed to the store before a LEARN
+  is freed with no count, and a packet of a disabled feed, or of an ended one
+  with no marker due, is freed and counts ``decide_disabled``. An
   applied LEARN marks every route record and store record of its feed, and
   the stored pulse in stage 3 reads the mark of its line's head store
   record. We cannot use the learning bit here, because a learned packet that
@@ -375,13 +378,19 @@ routes" and "Gaps and recovery", made exact as follows.
   wait of such a feed's open gap alone. Host commands wait while ``end_due``
   is set, through all of the gap's waits and requests, because a command
   that freed the chains and cleared ``heartbeat_end`` would lose the end's
-  ``seq``. A packet stored after the marker is freed.
+  ``seq``. A packet stored after the marker is freed and counts
+  ``decide_disabled``.
 
   The checker asserts that END is pushed only with nothing of the feed in
   flight, no front or held chain and, unless the feed is learning,
   ``expected`` at or above the end, that a data packet of an ended feed is
   taken only while its marker is due and up to the end, and that a gap below
   the end is loaded with ``GAP_WAIT`` or ``REQUEST_WAIT`` until it is empty.
+* Heartbeat or session end routed before the feed was disabled or ended. A
+  good one whose verdict finds the feed disabled or ended is dropped there and
+  counts ``decide_disabled``. For example, line B's copy of a session end
+  routed while line A's end still waits for its verdict is judged after it,
+  on an ended feed.
 * Gaps. A gap opens when a decision leaves no gap, no front chain and
   nothing in flight, and either a held chain (``gap_end = held_start``) or
   ``heartbeat_end`` above ``expected`` (``gap_end = heartbeat_end``). Stage 2
@@ -720,3 +729,19 @@ readback.
      - SET_EXPECTED stays pending through the waits, requests, a partial
        answer and the loss of the end's gap, and is applied after the
        marker.
+   * - ``test_end_copy_routed_before_end_verdict``
+     - A second session end routed before the first end's verdict and judged
+       0 to 8 cycles after it, or asked for 2 cycles before to 6 after it, on
+       either line: one marker, ``decide_disabled`` +1.
+   * - ``test_heartbeat_routed_before_end_verdict``
+     - The same with a heartbeat judged 3 cycles before to 8 after the end:
+       ``decide_heartbeat`` +1 ahead of the end and ``decide_disabled`` +1
+       behind it, then the heartbeat line's own end copy counts
+       ``decide_disabled``.
+   * - ``test_routed_before_disable``
+     - A heartbeat and a session end routed before DISABLE and judged after
+       it count ``decide_disabled`` once, and the end sends no marker.
+   * - ``test_stored_after_end_marker``, ``test_stored_while_disabled``
+     - A copy routed to the store before the end or DISABLE and stored after
+       the marker or while disabled: ``decide_disabled`` +1 if good, +0 if
+       bad, and judged as usual once ENABLE is applied.
