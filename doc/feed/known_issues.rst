@@ -27,21 +27,6 @@ Failing tests and surviving faults
    * - ``test_targets.test_latency_25g``
      - The same latency miss, measured over a mix of message sizes on all 8
        feeds.
-   * - ``test_end_corners.test_ends_answered_25g``,
-       ``test_end_corners.test_ends_answered_10g``,
-       ``test_end_corners.test_ends_lost_25g``,
-       ``test_end_corners.test_ends_lost_10g``
-     - A second copy of a session end that reaches the block a few cycles
-       after the first is dropped without a count, where the Session end
-       section asks for ``DECIDE_DISABLED``. These runs send line B's copy
-       of each of five ends 0 to 5 cycles after line A's and read
-       ``DECIDE_DISABLED`` 0 where 5 are due. A probe outside the suite
-       counted none of the copies 0 to 8 cycles behind at 25G and 0 to 6
-       behind at 10G, and counted those 12 or more cycles behind. The stream,
-       the requests and the other counters are right. The cover points
-       ``five ends with gaps on both lines then answered`` and
-       ``five ends with gaps on both lines then declared lost`` count only
-       when these runs pass, so they are missed with them.
 
 Targets and checks not met or not run
 -------------------------------------
