@@ -388,6 +388,17 @@ on the gap timers.
        applied at once. Each case checks the exact stream, requests and
        counters, and request times within a tick of ``GAP_WAIT`` after the
        gap opened or ``expected`` last rose.
+   * - ``test_end_copies``
+     - Feed 0 delivers [1, +2) from both lines, and then, with both lines
+       idle, one line brings the session end at 3 and the other its copy d
+       cycles later, for d of 0, 1, 2, 4, 6, 8, 12 and 20 and either line
+       first, each run from reset. The copy that does not end the feed is
+       dropped, so ``DECIDE_SESSION_END`` and ``DECIDE_DISABLED`` move by 1
+       and the marker comes at 3. In a second input the line behind brings a
+       heartbeat at 3 in place of its copy and the copy 40 cycles after it.
+       The heartbeat counts once, in ``DECIDE_HEARTBEAT`` or
+       ``DECIDE_DISABLED``, so the two move by 2 together. No other decision
+       or output counter moves over the end in either input.
 
 The four stress modules share their end checks. The walk above runs on every
 feed. A jump of a host command is taken only where the stream leaves its own
@@ -494,6 +505,9 @@ Cover points
        held, refused or late, several feeds, strays, timer settings, a
        reset and each host command while its gap waits
      - ``test_end_corners``
+   * - A second copy of a session end 0 to 20 cycles behind the first, and
+       a heartbeat at the end's sequence number between the two
+     - ``test_end_copies`` (``DECIDE_DISABLED``)
 
 The testbench counts these points while the tests run and writes the counts
 beside each test's results, one name per point and case (for example
@@ -503,5 +517,5 @@ table above, and make coverage fails on a point that this module did not hit
 unless the known issues name it. A point shown by a counter is hit when the
 counter has moved by the end of the test. A heartbeat was above ``expected``
 when the message just below it was delivered or marked lost more than 200
-cycles after the heartbeat's good copy ended. The route-model and end-skew cases
-count when their test ends with no error.
+cycles after the heartbeat's good copy ended. The route-model, end-skew and
+end-copies cases count when their test ends with no error.
