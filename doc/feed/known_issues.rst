@@ -194,11 +194,13 @@ Features not built and weaknesses
        is sent as it is. The feed ends at once, and its marker carries that
        sequence number although the strategy already has messages at and
        above it, so markers and messages of the feed are out of order.
-   * - Mutant row at a repeated line
-     - Row F38 of the feed mutant table sits on a line whose text also
-       stands further down in ``gft_feed_decide_pipe.sv``, so the mutation
-       run finds it by its line number alone. An edit above it makes the
-       run fail with line gone until the number is brought up to date.
+   * - Mutant rows at repeated lines
+     - Rows F38, F47 and F50 of the feed mutant table sit on lines whose
+       text also stands elsewhere in ``gft_feed_decide_pipe.sv``, so the
+       mutation run finds them by their line numbers alone. After an edit
+       above them the run fails such a row with line gone until its number
+       is brought up to date, or applies its fault to another copy of the
+       text if the shift lands on one.
    * - Heartbeats while learning
      - A heartbeat that arrives while a feed learns its ``expected`` is
        judged against the old value and can open a gap that the first good
