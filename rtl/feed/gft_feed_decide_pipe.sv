@@ -465,7 +465,9 @@ module gft_feed_decide_pipe
           // A packet routed before a LEARN is freed with the chains it freed
           if (stored_before_learn) begin
             chain_standby = chain_free(event_in.feed, packet);
-          end else if (!state.enabled || (state.ended && !state.end_due)) begin
+          end else if (!state.enabled
+                       || (state.ended && (!state.end_due || !compare.end_le_heartbeat))) begin
+            // Routed before the feed was disabled or ended, or reaching past the end
             chain_standby          = chain_free(event_in.feed, packet);
             events.decide_disabled = 1'b1;
           end else if (compare.end_le_expected
