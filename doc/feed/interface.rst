@@ -187,8 +187,10 @@ is not a feed packet goes to the host.
 Packets of a disabled or ended feed are dropped, and each is counted once
 (``DECIDE_DISABLED``). A packet whose header comes while the feed is disabled
 or ended counts at its header, whether it then ends good or bad. A heartbeat,
-a session-end copy or a stored data packet whose header came before counts at
-its end if it ends good, and is otherwise left to the counters of its error.
+a session-end copy or a stored data packet whose header came before is judged
+at its end. If it ends good on a feed that is disabled, or ended and not
+taking it (Session end), it is dropped and counts then. One that ends bad is
+not counted here.
 A packet whose session is not its feed's is dropped
 (``DECIDE_SESSION_MISMATCH``), sets the feed's bit in ``SESSION_MISMATCH`` and
 raises ``IRQ_STATUS.SESSION_MISMATCH``.
@@ -458,7 +460,9 @@ the output has been given for the feed. A chain of them being read stops at
 the end of the packet being read, and the feed's chains and gap markers still
 waiting for the output are dropped. From then on the strategy gets only what
 had left the store, at most the 2 KiB output FIFO and that packet. The stored
-packets that a command frees count in no counter.
+packets that a command frees count in no counter, and so do the packets
+still being stored when a ``LEARN`` is applied, even where the feed is
+disabled or ended by the time they end.
 ``COMMAND_PENDING`` stays set until the output has stopped the chain or has
 reached the first of the feed's waiting chains and markers. After ``DISABLE``,
 ``expected`` is the first message the output did not deliver, so a feed that
