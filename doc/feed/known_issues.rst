@@ -271,13 +271,43 @@ Features not built and weaknesses
    * - Stored messages at or above a session end
      - The specification assumes that the exchange sends no message at or
        above its session end's sequence number, and does not say what a
-       feed does with a held chain that lies above the end or with an end
-       below ``expected`` while a held chain is stored. The gap below such
-       a chain runs to its start, so its requests ask for messages past the
-       end, a server answer that reaches past the end is dropped
-       (``DECIDE_DISABLED``), those messages get a gap marker, and the held
-       messages are delivered ahead of the session-end marker. This was
-       found by reading the decision pipeline and has not been run.
+       feed does with a held chain that lies above the end when the end is
+       decided, or with an end below ``expected`` while a held chain is
+       stored. The gap below such a chain runs to its start, so its requests
+       ask for messages past the end, a server answer that reaches past the
+       end is dropped (``DECIDE_DISABLED``), those messages get a gap marker,
+       and the held messages are delivered ahead of the session-end marker.
+       A packet past the end that is still being stored when the end is
+       decided is dropped at its end, and a packet already being cut through
+       is delivered whole. This was found by reading the decision pipeline
+       and has not been run.
+   * - A late session-end copy after ``ENABLE``
+     - A copy of a session end whose header came before the first copy's
+       verdict is judged at its end. If the host has written ``ENABLE``
+       after the marker by then, the copy ends the feed again, with a second
+       marker, ``DECIDE_SESSION_END`` and ``IRQ_STATUS.SESSION_END``. This
+       needs a copy whose frame ends long after the first copy's, for
+       example one padded after its UDP length, and an ``ENABLE`` within
+       that time. It was found by reading the decision unit and has not
+       been run.
+   * - Packets during the initialization sweep
+     - The parser and the route stage do not wait for ``STATUS.INIT_DONE``.
+       A feed packet that arrives after block lock and before the sweep ends
+       counts ``PARSE_FEED_PACKET`` and ``DECIDE_DISABLED`` (or
+       ``DECIDE_SESSION_MISMATCH``), where Reset and initialization drops
+       such frames without a count. Host commands are also taken during the
+       sweep, so an ``ENABLE`` written then lets a packet be cut through,
+       or counted as ``DECIDE_NO_CELLS``, before ``INIT_DONE``. Found by
+       reading the RTL and not run; the tests wait for ``INIT_DONE``.
+   * - Standby copy freed at a good cut-through end
+     - The register map counts a standby copy freed when its cut-through
+       copy ends good as ``DECIDE_DUPLICATE``, but the decision unit frees
+       it with no count. A second standby copy, freed at its own end, counts
+       nothing either. Found by reading the decision pipeline and not run.
+   * - Order of a session mismatch and a disabled feed
+     - The specification does not say which counter a packet counts whose
+       session is wrong and whose feed is disabled or ended. The design
+       counts ``DECIDE_SESSION_MISMATCH``.
    * - Checker coverage of the queues, bypass and flush
      - ``gft_feed_decide_checker`` asserts the interlock, the record limits
        and the queue room, but not that stage 1 took the entry that stage 3
