@@ -275,7 +275,7 @@ class RuleModel:
         packet = Chain([head], seq, end)
         if state.learning:
             result.freed.append(packet)
-        elif not state.enabled or (state.ended and not state.end_due):
+        elif not state.enabled or (state.ended and (not state.end_due or end > state.heartbeat_end)):
             result.freed.append(packet)
             self.count("decide_disabled")
         elif (end <= state.expected

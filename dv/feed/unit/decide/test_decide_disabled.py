@@ -213,6 +213,38 @@ async def test_stored_after_end_marker(dut):
 
 
 @watchdog(40000)
+async def test_stored_past_end_while_marker_due(dut):
+    """Line B's [3, +4) is routed to the store before line A's session end at 5 and stored while
+    the marker is due. Ending good it reaches past the end, so it is freed and counts
+    DECIDE_DISABLED once, ending bad it counts none. Either way the gap [3, 5) stays open until
+    line A's [3, +2) fills it, and the marker at 5 follows."""
+    bench, run = await start(dut)
+    for feed, good in ((5, True), (6, False)):
+        await run.enable(feed, 1)
+        cut = Packet(feed, 1, 2)
+        past = Packet(feed, 3, 4)
+        assert await run.ask(0, cut) == CUT
+        assert await run.ask(1, past) == STORE
+        await run.end(0, cut)
+        assert await run.send(0, Packet(feed, 5, 0xFFFF, kind=END)) == DROP
+        assert bench.state(feed)["ended"] == 1 and ends_sent(bench, feed) == 0
+        before = dict(bench.counts)
+        await run.end(1, past, good=good)
+        seen = delta(bench, before, "decide_disabled", "decide_not_adjacent", "decide_duplicate")
+        assert seen == ((1, 0, 0) if good else (0, 0, 0)), f"feed {feed}, good {good}: disabled, " \
+            f"not adjacent, duplicate {seen}"
+        state = bench.state(feed)
+        assert (state["held"], state["front"], state["expected"], state["gap_end"]) == (0, 0, 3, 5), \
+            f"feed {feed}, good {good}: {state}"
+        assert await run.send(0, Packet(feed, 3, 2)) == CUT
+        await bench.settle()
+        run.compare()
+        assert bench.strategy.delivered[feed] == [(1, 3), (3, 5)]
+        assert bench.strategy.ends[feed] == [5] and not bench.strategy.gaps[feed]
+    bench.check_store_empty()
+
+
+@watchdog(40000)
 async def test_stored_while_disabled(dut):
     """Line B's copy is routed to the store before DISABLE and stored after it. Ending good while
     the feed is still disabled it is freed and counts DECIDE_DISABLED once, ending bad it counts
