@@ -310,8 +310,9 @@ routes" and "Gaps and recovery", made exact as follows.
 * Before the store's initialization ends, a packet that would be stored is
   dropped without asking and counts ``decide_no_cells``.
 * Stored pulse, in this order: a packet routed to the store before a LEARN
-  is freed with no count, and a packet of a disabled feed, or of an ended one
-  with no marker due, is freed and counts ``decide_disabled``. An
+  is freed with no count. A packet of a disabled feed or of an ended one is
+  freed and counts ``decide_disabled``, unless the marker is still due and
+  the packet ends at or below the end. An
   applied LEARN marks every route record and store record of its feed, and
   the stored pulse in stage 3 reads the mark of its line's head store
   record. We cannot use the learning bit here, because a learned packet that
@@ -378,8 +379,10 @@ routes" and "Gaps and recovery", made exact as follows.
   wait of such a feed's open gap alone. Host commands wait while ``end_due``
   is set, through all of the gap's waits and requests, because a command
   that freed the chains and cleared ``heartbeat_end`` would lose the end's
-  ``seq``. A packet stored after the marker is freed and counts
-  ``decide_disabled``.
+  ``seq``. A packet routed to the store before the end is judged at its
+  stored pulse in the same way, so one that reaches past the end is freed
+  and leaves the gap below the end open, and one stored after the marker is
+  freed. Both count ``decide_disabled``.
 
   The checker asserts that END is pushed only with nothing of the feed in
   flight, no front or held chain and, unless the feed is learning,
@@ -741,7 +744,10 @@ readback.
    * - ``test_routed_before_disable``
      - A heartbeat and a session end routed before DISABLE and judged after
        it count ``decide_disabled`` once, and the end sends no marker.
-   * - ``test_stored_after_end_marker``, ``test_stored_while_disabled``
-     - A copy routed to the store before the end or DISABLE and stored after
-       the marker or while disabled: ``decide_disabled`` +1 if good, +0 if
-       bad, and judged as usual once ENABLE is applied.
+   * - ``test_stored_after_end_marker``, ``test_stored_past_end_while_marker_due``,
+       ``test_stored_while_disabled``
+     - A packet routed to the store before the end or DISABLE and stored
+       after the marker, past the end while the marker is due, or while
+       disabled: ``decide_disabled`` +1 if good, +0 if bad, and judged as
+       usual once ENABLE is applied. The gap below the end stays open until
+       it is filled.
