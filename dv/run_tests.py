@@ -474,12 +474,19 @@ def main():
     outcomes = {}
     pending = {}
     variants = {}
+    # A module named on the command line that no folder holds is an error, not an empty pass
+    named = set(arguments.module)
+    unmatched = named - {path.stem for folder in folders for path in folder.glob("test_*.py")}
+    for module in sorted(unmatched):
+        print(f"error: no folder given holds the test module {module}")
+        unknown_failures += 1
+        failed += 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
         prepared = []
         for folder in folders:
             outcome, top, files, modules = runner.prepare(folder)
             if arguments.module:
-                modules = [module for module in modules if module in arguments.module]
+                modules = [module for module in modules if module in named]
             outcomes[folder] = outcome
             variants[folder] = [None] + folder_seeds.get(folder, seeds)
             pending[folder] = len(modules) * len(variants[folder])
