@@ -399,6 +399,19 @@ on the gap timers.
        The heartbeat counts once, in ``DECIDE_HEARTBEAT`` or
        ``DECIDE_DISABLED``, so the two move by 2 together. No other decision
        or output counter moves over the end in either input.
+   * - ``test_end_stored_past``
+     - Feed 0 delivers [1, +2) and both lines lose [3, +2). Line A brings a
+       long packet that is stored, either above ``expected`` or while B's copy
+       of [1, +2) is cut through, and B's session end at 5 is decided while it
+       is still arriving. A packet that reaches past the end ([4, +2),
+       [5, +1) or [3, +3)) is dropped at its end with ``DECIDE_DISABLED``, so
+       the gap [3, 5) waits ``GAP_WAIT`` with no held chain, and with
+       ``TRIES`` 0 a gap marker for 3 and 4 comes ahead of the session-end
+       marker. With a server that answers, one request for [3, +2) goes out
+       and its answer comes ahead of the marker. A stored [3, +2), which ends
+       at the end, is delivered as messages 3 and 4. Each run checks the
+       stream, the requests, the decision counters, ``FEED_STATE`` while the
+       gap waits and after the marker (``ENDED`` alone) and the interrupts.
 
 The four stress modules share their end checks. The walk above runs on every
 feed. A jump of a host command is taken only where the stream leaves its own
