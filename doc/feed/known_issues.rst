@@ -277,10 +277,11 @@ Features not built and weaknesses
        ask for messages past the end, a server answer that reaches past the
        end is dropped (``DECIDE_DISABLED``), those messages get a gap marker,
        and the held messages are delivered ahead of the session-end marker.
-       A packet past the end that is still being stored when the end is
-       decided is dropped at its end, and a packet already being cut through
-       is delivered whole. This was found by reading the decision pipeline
-       and has not been run.
+       A packet already being cut through when the end is decided is
+       delivered whole. These were found by reading the decision pipeline
+       and have not been run. A packet past the end that is still being
+       stored when the end is decided is dropped at its end
+       (test_end_stored_past).
    * - A late session-end copy after ``ENABLE``
      - A copy of a session end whose header came before the first copy's
        verdict is judged at its end. If the host has written ``ENABLE``
