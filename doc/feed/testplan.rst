@@ -388,6 +388,30 @@ on the gap timers.
        applied at once. Each case checks the exact stream, requests and
        counters, and request times within a tick of ``GAP_WAIT`` after the
        gap opened or ``expected`` last rose.
+   * - ``test_disabled_counts``
+     - Packets of an ended or disabled feed that are dropped, each of which
+       must count ``DECIDE_DISABLED`` once. Every other block counter is
+       read too, exactly where the specification fixes it and within its
+       bounds where the order of two events is free. Eight feeds each end at
+       5 on A right behind A's long copy of [3, +2), while B's copy of that
+       range or a server answer for it, started 6 to 160 cycles behind (15 to
+       400 at 10G), is stored. A copy that ends after the marker counts
+       ``DECIDE_DISABLED`` and one judged before it ``DECIDE_DUPLICATE``. A
+       long copy of [5, +2) above ``expected``, from A or from the server, is
+       being stored when ``DISABLE`` is applied. It counts once when it ends
+       good, not at all when its FCS is bad (line A counts
+       ``MAC_RX_CRC_ERROR``), and not when ``ENABLE`` is applied before it
+       ends. With a held chain, which ``DISABLE`` frees without a count, a
+       long copy of [7, +2) being stored counts once. A write of ``DISABLE``
+       is swept cycle by cycle across a heartbeat at ``expected``, and each
+       heartbeat counts once in ``DECIDE_HEARTBEAT`` or ``DECIDE_DISABLED``,
+       in ``DECIDE_DISABLED`` whenever ``FEED_STATE`` showed the command
+       applied before its first block. Line copies and server answers below
+       the end come after the marker, and copies with a bad FCS, a bad UDP
+       checksum or cut short, and a heartbeat, a copy of the end and an
+       answer with a bad FCS come after the marker or while the feed is
+       disabled. Each comes alone and moves ``DECIDE_DISABLED`` by one and
+       no other block counter.
 
 The four stress modules share their end checks. The walk above runs on every
 feed. A jump of a host command is taken only where the stream leaves its own
