@@ -440,7 +440,8 @@ applied between packets, once nothing of the feed is being cut through.
    * - ``DISABLE``
      - The feed takes no packets. Its stored packets are freed and its gap
        closed without a marker. A packet still being stored is freed at its
-       end (``DECIDE_DISABLED``) if the feed is still disabled then. A
+       end (``DECIDE_DISABLED``) if the feed is still disabled then, and is
+       judged as usual otherwise. A
        ``LEARN`` that waits stays in force, so after ``ENABLE`` the first
        data packet still sets ``expected``.
    * - ``SET_EXPECTED``

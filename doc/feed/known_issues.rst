@@ -328,15 +328,6 @@ Features not built and weaknesses
        a cycle with a chance of 1, 0.5 and 0.2, passed without an
        assertion, but the depth of four records a line still rests on the
        wait budget and not on a proof.
-   * - Counters of a copy freed after a session end's marker
-     - The Session end section says that a packet stored only after the
-       marker is freed, but names no counter for it, while the register map
-       counts a stored packet with nothing new freed at its end as
-       ``DECIDE_DUPLICATE``. In test_end_corners.test_copy_stored at 25G,
-       line B's 8 copies were stored, 2 were counted as
-       ``DECIDE_DUPLICATE`` and the other 6, at least 4 of which ended after
-       their feed's marker reached the stream, in no counter. The test does
-       not check these counters.
    * - Session mismatch on a damaged packet
      - The session is compared at the header, before the packet's verdict.
        A copy whose session bytes were damaged on the line counts as a
