@@ -114,7 +114,7 @@ the simulator; each figure is printed by its test):
 | Throughput, 25G, both lines with the same back-to-back packets for 8 feeds, messages of 12, 17 and 25 bytes and a 12 to 512 mix, `tready` high | every message once and in order, nothing stored or requested beyond the skew | every message once, no refusal, no request, no gap; only standby copies of the other line stored | `make test` (`test_fd02`, `test_targets.test_throughput_25g`) |
 | Skew, 25G, B 10 µs behind A at full load, 1% of packets lost on A alone | every lost packet filled from B, no request | 8 of 8 lost packets filled from B, 0 requests | `make test` (`test_targets.test_skew_25g`) |
 | Random run, 25G, 8 feeds, random loss and FCS errors per line, skew, heartbeats, server answers with other boundaries and lost answers | at least 20,000 packets per line; stream equals the exchange's with gap markers exactly where nothing delivered; store empty at the end | 20,009 and 20,034 packets, 49,869 messages, 108 cancelled packets, 513 requests, 761 answers, no gap marker needed, store empty | `make test` (`test_random.test_random_25g`) |
-| Worst setup slack, whole feed handler, ASAP7 slow corner, 2.56 ns | 0 ps | +730.4 ps, 0 failing endpoints, 213,016 cells, 8 one-port and 14 register-file macros | `make synth-feed` |
+| Worst setup slack, whole feed handler, ASAP7 slow corner, 2.56 ns | 0 ps | +780.9 ps, 0 failing endpoints, 216,801 cells, 8 one-port and 14 register-file macros | `make synth-feed` |
 | Line and branch coverage of `rtl/feed`, checkers excluded | 90% each, and every cover point of the test plan | 98.8% of lines (2,641 of 2,673), 98.8% of branches (875 of 886), assertions on, every folder also from one random initial state, every run passed but the 12 runs of the two latency tests and four session-end corner tests (known issues); 97 of 100 cover points hit (the full-store refusal and the two points of those corner tests missed, see known issues) | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 44 rows (30 drawn, 14 at the lines of the decision-unit, output and store mends), every row applied: 44 killed, none waived | `make mutants` |
 | Store cells never lost or duplicated, 8 cells | proof | bounded at 15 to 16 cycles, the reader's properties at 18, 5 of 5 feed_store tasks pass (see known issues) | `make formal` |
