@@ -8,7 +8,7 @@ is applied to a temporary copy of the repository and run there. The shipped
 RTL has no switch, define or parameter that turns a fault on.
 
 The feed handler has a table of its own, ``dv/mutants/feed_mutants.csv``, with
-30 drawn faults, half of them in control logic, and 18 more placed on the
+30 drawn faults, half of them in control logic, and 19 more placed on the
 logic of later mends of the decision unit, the output unit and the store. Its
 rows are named ``F01`` and up, so they never share a name with the engine's
 ``M`` rows. The table is committed before any run. A row whose old text is no
@@ -218,7 +218,7 @@ makes the same fault there.
 Rows for the mends
 ------------------
 
-A draw reaches new logic only by chance, so rows F31 to F50 were placed on
+A draw reaches new logic only by chance, so rows F31 to F51 were placed on
 chosen lines of six mends with ``python3 dv/mutants/draw.py --block feed
 --line FILE:LINE``, which gives each line the first operator of the fixed
 list that changes it, as a draw would. Where that first change is not the
@@ -237,13 +237,15 @@ share.
 F31 and F32 were placed on a session-end drain that the decision unit no
 longer has, so their lines are gone. They were retired with ``draw.py
 --retire`` after a run found them line gone. F41 and F43 are placed on the
-code that now decides when the session-end marker goes. F47 to F50 are placed
+code that now decides when the session-end marker goes. F47 to F51 are placed
 on the drops that count ``DECIDE_DISABLED`` after a packet's route was
 answered: the verdict of a heartbeat or session-end copy on a feed that was
-disabled or ended meanwhile, and the end of a stored packet of such a feed.
-F48 and F49 name their operators (``or-and``, and ``drop-not:2`` for the
-``!`` of ``!state.end_due``), because the first change of their line,
-``&&`` to ``||``, would free every stored packet of a live feed.
+disabled or ended meanwhile, and the end of a stored packet of such a feed or
+of one that reaches past the end. F48, F49 and F51 name their operators
+(``or-and``, and ``drop-not`` with the match for the ``!`` of
+``!state.end_due`` and of ``!compare.end_le_heartbeat``), because the first
+change of their line, ``&&`` to ``||``, would free every stored packet of an
+ended feed.
 
 .. list-table::
    :header-rows: 1
@@ -307,7 +309,7 @@ F48 and F49 name their operators (``or-and``, and ``drop-not:2`` for the
      - ``decide``
      - When the timer runs out with nothing missing below the end, no
        marker is sent.
-     - ``test_decide_end.test_end_copies_below_taken``
+     - ``test_decide_disabled.test_end_copy_routed_before_end_verdict``
    * - F44
      - ``decide``
      - A store refusal declares its gap lost only when that gap is the empty
@@ -323,30 +325,36 @@ F48 and F49 name their operators (``or-and``, and ``drop-not:2`` for the
      - ``decide``
      - At a session end an open gap with no chain held gets no wait, and the
        empty gap waits ``GAP_WAIT`` for its marker.
-     - ``test_decide_end.test_end_copies_below_taken``
+     - ``test_decide_disabled.test_end_copy_routed_before_end_verdict``
    * - F47
      - ``decide``
      - A heartbeat or session-end copy dropped at its verdict because the
        feed was disabled or ended after its route was answered is counted
        in no counter.
-     - Survived
+     - ``test_decide_disabled.test_end_copy_routed_before_end_verdict``
    * - F48
      - ``decide``
      - A stored packet is freed as disabled at its end only when its feed is
        disabled and also ended with its marker sent, so a packet of a feed
        that is only disabled, or only ended, goes on to the chain rules.
-     - Survived
+     - ``test_decide_disabled.test_stored_after_end_marker``
    * - F49
      - ``decide``
      - A stored packet of an ended feed is freed as disabled while its
        session-end marker is still due, and goes on to the chain rules once
-       the marker has gone.
+       the marker has gone unless it reaches past the end.
      - ``test_decide_end.test_end_copies_below_taken``
    * - F50
      - ``decide``
      - A stored packet freed at its end because its feed is disabled or
        ended counts no ``DECIDE_DISABLED``.
-     - Survived
+     - ``test_decide_disabled.test_stored_after_end_marker``
+   * - F51
+     - ``decide``
+     - While the session-end marker is due, a stored packet that ends at or
+       below the end is freed as disabled, and one that reaches past the end
+       goes on to the chain rules.
+     - ``test_decide_end.test_end_copies_below_taken``
 
 Run on the merged design
 ------------------------
@@ -399,70 +407,15 @@ rows were killed. None is waived or proved equivalent. F44 and F45 are killed
 first by ``test_decide_refusal.test_refusal_meets_cut_fill``, the other rows
 by the tests named in the table.
 
-The mend that counts ``DECIDE_DISABLED`` where a heartbeat, a session-end copy
-or a stored packet of a disabled or ended feed is dropped after its route added
-six lines to ``gft_feed_decide_pipe.sv``. F04, F35 and F43 to F46 moved down
-six lines with the same text and were set to their new lines. F38 lies above
-the mend and kept its number. F47 to F50 were added. ``run.py`` chooses rows
-only by unit folder, so these ten rows were copied from the feed table into a
-table of their own, with its header, and run with::
-
-   python3 dv/mutants/run.py --block feed --table build/mutants/mend_rows.csv --build build/mutants --jobs 2
-
-Their outcomes were then copied back into the feed table. The run took 283 s
-on the shared machine. The decision unit's baseline passed, every row applied
-at its line, and 7 of the 10 rows were killed, none by a checker assertion.
-The six moved rows were killed by the same tests as before, and F49 by
-``test_decide_end.test_end_copies_below_taken``. F47, F48 and F50 survived,
-so the run failed. The other 38 rows were not run on this design.
-
-.. list-table:: Run of the moved and new rows
-   :header-rows: 1
-   :widths: 15 25 60
-
-   * - Row
-     - Outcome
-     - Killed by
-   * - F04
-     - Killed
-     - ``test_decide_end.test_end_copies_below_taken``
-   * - F35
-     - Killed
-     - ``test_decide_commands.test_command_in_every_phase_of_a_delivery``
-   * - F43
-     - Killed
-     - ``test_decide_end.test_end_copies_below_taken``
-   * - F44
-     - Killed
-     - ``test_decide_refusal.test_refusal_meets_cut_fill``
-   * - F45
-     - Killed
-     - ``test_decide_refusal.test_refusal_meets_cut_fill``
-   * - F46
-     - Killed
-     - ``test_decide_end.test_end_copies_below_taken``
-   * - F47
-     - Survived
-     -
-   * - F48
-     - Survived
-     -
-   * - F49
-     - Killed
-     - ``test_decide_end.test_end_copies_below_taken``
-   * - F50
-     - Survived
-     -
-
-The survivors show that no decision unit test checks the ``DECIDE_DISABLED``
-count of a packet whose route was answered before its feed was disabled or
-ended. F47 needs a test in which a heartbeat or a second session-end copy is
-routed before the first copy's verdict sets the ended state, for example line
-B's copy of an end a few cycles behind line A's, or a heartbeat routed before
-a ``DISABLE`` and judged after it. F50 needs one in which a stored packet ends
-good after a ``DISABLE`` that was applied while it was being stored, or is
-stored only after its feed's session-end marker went. Such a test also kills
-F48 when its feed is only disabled or only ended, because the fault then sends
-the packet past the branch that counts it. The mutation run runs only the
-unit's own folder, ``dv/feed/unit/decide``, so a top-level test of the same
-cases does not kill these rows.
+The mends that count ``DECIDE_DISABLED`` where a heartbeat, a session-end
+copy or a stored packet of a disabled or ended feed is dropped after its route,
+and that drop a stored packet reaching past a session end, moved F04, F35 and
+F43 to F46 further down ``gft_feed_decide_pipe.sv`` with the same text. They
+were set to their new lines, and F38 above the mends kept its number. F47 to
+F51 were added, F48, F49 and F51 on the stored event's new condition line. ``python3 dv/mutants/run.py --block feed --jobs 4 --build
+build/mutfull`` then ran all 49 rows on this design with the decision unit's
+tests of these drops (``test_decide_disabled``) in 674 s. Every unit's
+baseline passed, every row applied at its line, and all 49 rows were killed,
+five of them by a checker assertion before any test failed (F11, F23, F24,
+F29 and F36). None is waived or proved equivalent. The killing test of every
+row is in the feed table.
