@@ -429,7 +429,16 @@ with the gaps filled or lost in the same way, ``OUT_CANCEL`` and
 ``TX_REQUEST_FRAME`` with the request frames, ``MAC_RX_GOOD`` and
 ``MAC_RX_CRC_ERROR`` with the frames each line sent, the parser's counters
 within what the damaged frames allow, and no count where nothing was sent. So
-must the interrupt causes and ``feed_host_irq`` under three masks. At the end
+must the interrupt causes and ``feed_host_irq`` under three masks.
+``DECIDE_DISABLED`` must count at least the copies that surely reached a feed
+that had ended or was disabled, which are every good end copy after the first,
+a heartbeat or end copy 100 cycles after the first end, a copy whose header
+came after the session-end marker or while the feed was seen disabled, and a
+good copy with something new at its header that ended after the marker or
+while the feed was disabled, and at most every copy that ended from 100 cycles
+before the first end or the write of ``DISABLE`` on. Every good heartbeat
+counts once, there or in ``DECIDE_HEARTBEAT``, so the two counters together
+must reach the good heartbeats and the other sure copies. At the end
 ``STORE_FREE`` is 512, every ``FEED_CELLS`` 0, and each feed reads
 ``FEED_STATE`` 0x1 and ``FEED_EXPECTED`` at the exchange's next sequence
 number, or 0x2 (``ENDED`` alone) and the session end's. The cycle watchdog

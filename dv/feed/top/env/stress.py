@@ -422,21 +422,164 @@ class StressCheck:
         last = [issued for issued in self.command_cycles(feed) if issued <= cycle]
         return bool(last) and arrival <= last[-1] + ARRIVAL_SLACK
 
-    def disabled_windows(self, feed):
-        """(write of DISABLE, ENABLE applied) of every time the host disabled the feed."""
-        windows = []
-        start = None
+    def disable_pairs(self, feed):
+        """(DISABLE, the ENABLE after it or None) of every time the host disabled the feed."""
+        pairs = []
+        disable = None
         for command in sorted(self.stress.commands, key=lambda entry: entry.issued):
             if command.feed != feed:
                 continue
-            if command.kind == "disable" and start is None:
-                start = command.issued
-            elif command.kind == "enable" and start is not None:
-                windows.append((start, command.applied))
-                start = None
-        if start is not None:
-            windows.append((start, 10**12))
-        return windows
+            if command.kind == "disable" and disable is None:
+                disable = command
+            elif command.kind == "enable" and disable is not None:
+                pairs.append((disable, command))
+                disable = None
+        if disable is not None:
+            pairs.append((disable, None))
+        return pairs
+
+    def disabled_windows(self, feed):
+        """(write of DISABLE, ENABLE applied) of every time the host disabled the feed."""
+        return [(disable.issued, enable.applied if enable is not None else 10**12)
+                for disable, enable in self.disable_pairs(feed)]
+
+    def declared_after(self, feed):
+        """A function giving, per message of the feed, a cycle before which no gap over it can have been
+        declared lost without a store refusal.
+
+        A gap is declared when the wait of its last try ends, and its REQUEST.TRIES tries all ask for
+        its first message, so the bound is the earliest such try for a message at or below, seen as a
+        frame up to REQUEST_LAG after it was sent, plus one REQUEST_WAIT less a tick."""
+        bench = self.bench
+        if not bench.request_tries:
+            return lambda seq: -1
+        wait = bench.timer_cycles(bench.request_wait - 1) - REQUEST_LAG
+        tries = collections.Counter()
+        lasts = []
+        for request in sorted(bench.requests, key=lambda entry: entry["cycle"]):
+            owner = bench.exchange.feed_by_session(request["session"])
+            if owner is None or owner.index != feed:
+                continue
+            tries[request["seq"]] += 1
+            if tries[request["seq"]] >= bench.request_tries:
+                lasts.append((request["seq"], request["cycle"] + wait))
+        return lambda seq: min((cycle for first, cycle in lasts if first <= seq), default=10**12)
+
+    def disabled_bounds(self, refused=False):
+        """Copies that DECIDE_DISABLED must count and copies it may count, as sets of record ids, and the
+        good heartbeat copies, each of which counts once in DECIDE_HEARTBEAT or DECIDE_DISABLED.
+
+        Times are those of the line's blocks, and a copy's header or verdict reaches the decision up to
+        JUDGE_SLACK later than its block, so a copy counts for sure only clear of that slack. On a feed
+        that ended, from the first good end copy's last block on:
+
+        * every other good end copy counts, at its header or at its end,
+        * a heartbeat or end copy counts at its header, good or bad, and a good one at its end,
+        * any copy whose header comes after the session-end marker left the stream counts,
+        * a good data copy that ends after the marker was not cut through, since the marker waits for
+          that, and counts at its end if it was stored (see stored),
+        * a data copy before the marker may be taken, and a copy with a bit flipped under its FCS
+          may show any header, so these are only allowed.
+
+        While a feed is disabled (DISABLE seen applied to the write of ENABLE) every copy with its header
+        whole counts at its header, and a good copy stored before counts at its end. A copy that ends
+        from the write of DISABLE on and whose header comes before ENABLE was seen applied may count.
+        """
+        slack = JUDGE_SLACK
+        copies = collections.defaultdict(list)
+        heartbeats = set()
+        for record in self.board.records():
+            packet = record.packet
+            if packet is None or record.end_cycle is None:
+                continue
+            header = record.byte_cycle(payload_offset(record.vlan) + HEADER_BYTES - 1)
+            copies[packet.feed].append((record, header))
+            if packet.heartbeat and record.good:
+                heartbeats.add(id(record))
+        markers = {}
+        for item in self.board.assembler.items:
+            if item.kind == KIND_END:
+                markers.setdefault(item.feed, item.cycle)
+        declared = {feed: self.declared_after(feed) for feed in copies}
+
+        def whole(record, header):
+            return record.fate in ("good", "udp") and not record.hit and header is not None
+
+        def stored(feed, record, header):
+            """A good data copy that was not cut through was stored if no refusal dropped it and one of its
+            messages was still new at its header: no other good copy of it had ended, no gap over it can
+            have been declared lost, and no SET_EXPECTED or LEARN can have put expected above it."""
+            if refused or not record.good or not record.packet.messages or header is None:
+                return False
+            before = [command for command in self.stress.commands
+                      if command.feed == feed and command.issued <= header + slack]
+            if any(command.kind == "learn" for command in before):
+                return False
+            for seq in range(record.packet.seq, record.packet.last):
+                if declared[feed](seq) <= header + slack:
+                    continue
+                if any(command.kind == "forward" and command.value > seq for command in before):
+                    continue
+                if any(other is not record and other.good and other.packet.seq <= seq < other.packet.last
+                       and other.end_cycle < header + slack for other, _ in copies[feed]):
+                    continue
+                return True
+            return False
+
+        sure = set()
+        maybe = set()
+
+        # Ended feeds
+        for feed in self.stress.ended:
+            ends = sorted((record.end_cycle, id(record)) for record, _ in copies[feed]
+                          if record.packet.end and record.good)
+            if not ends:
+                continue
+            first, ender = ends[0]
+            marker = markers.get(feed)
+            for record, header in copies[feed]:
+                key = id(record)
+                if key == ender or record.end_cycle < first - slack:
+                    continue
+                maybe.add(key)
+                stray = record.packet.end or record.packet.heartbeat
+                if record.packet.end and record.good:
+                    sure.add(key)
+                elif stray and record.good and record.end_cycle > first + slack:
+                    sure.add(key)
+                elif stray and whole(record, header) and header > first + slack:
+                    sure.add(key)
+                elif whole(record, header) and marker is not None and header > marker:
+                    sure.add(key)
+                elif (marker is not None and header is not None and header <= marker < record.end_cycle
+                      and stored(feed, record, header)):
+                    sure.add(key)
+
+        # Disabled feeds
+        for feed in list(copies):
+            commands = [command for command in self.stress.commands if command.feed == feed]
+            pairs = self.disable_pairs(feed)
+            for index, (disable, enable) in enumerate(pairs):
+                enabled = enable.applied if enable is not None and enable.applied is not None else 10**12
+                closing = enable.issued - slack if enable is not None else 10**12
+                reopened = pairs[index - 1][1].applied if index else 0
+                for record, header in copies[feed]:
+                    if record.end_cycle < disable.issued - slack or (header is not None and header > enabled):
+                        continue
+                    key = id(record)
+                    maybe.add(key)
+                    if disable.applied is None or reopened is None:
+                        continue
+                    if whole(record, header) and disable.applied <= header <= closing:
+                        sure.add(key)
+                    elif (header is not None and reopened <= header <= disable.issued - slack
+                          and disable.applied <= record.end_cycle <= closing
+                          and not any(other is not disable and other.issued <= record.end_cycle + slack
+                                      and (other.applied is None or other.applied >= header - slack)
+                                      for other in commands)
+                          and stored(feed, record, header)):
+                        sure.add(key)
+        return sure, maybe, heartbeats
 
     def learn_candidates(self):
         """The packets a LEARN may land on: any copy whose header came in after the write of CMD, up to the
@@ -756,8 +899,22 @@ class StressCheck:
         closing = sum(command.kind in CLOSING_KINDS for command in stress.commands)
         closed = counters["DECIDE_GAP_FILLED"] + counters["DECIDE_GAP_LOST"]
         within("DECIDE_GAP_OPEN", counters["DECIDE_GAP_OPEN"], closed, closed + closing)
+        # A packet of an ended or disabled feed counts once, so the copies that arrived in those states
+        # bound DECIDE_DISABLED, and every good heartbeat counts there or in DECIDE_HEARTBEAT.
+        sure, maybe, heartbeats = self.disabled_bounds(refused=counters["DECIDE_NO_CELLS"] > 0)
+        disabled = counters["DECIDE_DISABLED"]
+        self.disabled_figures = dict(value=disabled, low=len(sure), high=len(maybe),
+                                     with_heartbeats=len(sure | heartbeats), heartbeats=counters["DECIDE_HEARTBEAT"])
+        bench.log.info("DECIDE_DISABLED %d, %d to %d expected; with DECIDE_HEARTBEAT %d, at least %d expected",
+                       disabled, len(sure), len(maybe), disabled + counters["DECIDE_HEARTBEAT"],
+                       len(sure | heartbeats))
         if not any(command.kind == "disable" for command in stress.commands) and not stress.ended:
-            equal("DECIDE_DISABLED", counters["DECIDE_DISABLED"], 0)
+            equal("DECIDE_DISABLED", disabled, 0)
+        within("DECIDE_DISABLED", disabled, len(sure), len(maybe))
+        if disabled + counters["DECIDE_HEARTBEAT"] < len(sure | heartbeats):
+            bench.error(f"DECIDE_DISABLED {disabled} and DECIDE_HEARTBEAT {counters['DECIDE_HEARTBEAT']} count "
+                        f"fewer than the {len(heartbeats)} good heartbeat copies and the other "
+                        f"{len(sure - heartbeats)} packets of ended or disabled feeds")
 
         fcs_frames = 0
         for line in range(LINES):
@@ -847,6 +1004,7 @@ async def finish_stress(stress, end_open=False):
     feeds = [feed.index for feed in bench.exchange.feeds]
     summary = check.check(feeds, counters, end_open=end_open)
     states = await check.registers(feeds, counters)
+    summary["disabled_bounds"] = check.disabled_figures
     summary["counters"] = {name: value for name, value in counters.items() if value}
     summary["feed_state"] = states
     summary["commands"] = collections.Counter(command.kind for command in stress.commands)
