@@ -117,6 +117,16 @@ Targets and checks not met or not run
        chain rules may have freed are excused (Feed handler top-level test
        plan, Tests). The other feeds keep the run-wide excuse.
        test_stress_pressure refuses packets on purpose and keeps neither.
+   * - ``DECIDE_DISABLED`` bound in the stress runs
+     - The stress checks bound ``DECIDE_DISABLED`` by counts of copies, with
+       a slack of 100 cycles around each session end and ``DISABLE``, and do
+       not follow each copy. On the design before the decision unit counted
+       the copies judged after their feed ended, all 18 stress runs tried
+       (six fixed seeds and twelve at seed offsets 1 to 3) met the bound,
+       because their second end copies and heartbeats came too late to be
+       missed. That fault is caught by the directed tests
+       (test_end_copies, test_disabled_counts and the decision unit's
+       test_decide_disabled), not by the stress runs.
    * - Stress runs outside the checks
      - The stress modules inject no line faults, truncated or aborted
        frames, malformed packets, session mismatches or host frames, give
