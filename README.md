@@ -115,21 +115,20 @@ the simulator; each figure is printed by its test):
 | Skew, 25G, B 10 µs behind A at full load, 1% of packets lost on A alone | every lost packet filled from B, no request | 8 of 8 lost packets filled from B, 0 requests | `make test` (`test_targets.test_skew_25g`) |
 | Random run, 25G, 8 feeds, random loss and FCS errors per line, skew, heartbeats, server answers with other boundaries and lost answers | at least 20,000 packets per line; stream equals the exchange's with gap markers exactly where nothing delivered; store empty at the end | 20,009 and 20,034 packets, 49,869 messages, 108 cancelled packets, 513 requests, 761 answers, no gap marker needed, store empty | `make test` (`test_random.test_random_25g`) |
 | Worst setup slack, whole feed handler, ASAP7 slow corner, 2.56 ns | 0 ps | +780.9 ps, 0 failing endpoints, 216,801 cells, 8 one-port and 14 register-file macros | `make synth-feed` |
-| Line and branch coverage of `rtl/feed`, checkers excluded | 90% each, and every cover point of the test plan | 98.8% of lines (2,641 of 2,673), 98.8% of branches (875 of 886), assertions on, every folder also from one random initial state, every run passed but the 12 runs of the two latency tests and four session-end corner tests (known issues); 97 of 100 cover points hit (the full-store refusal and the two points of those corner tests missed, see known issues) | `make coverage` |
-| Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 44 rows (30 drawn, 14 at the lines of the decision-unit, output and store mends), every row applied: 44 killed, none waived | `make mutants` |
+| Line and branch coverage of `rtl/feed`, checkers excluded | 90% each, and every cover point of the test plan | 98.8% of lines (2,647 of 2,679), 98.8% of branches (873 of 884), assertions on, every folder also from one random initial state, every run passed but the 4 runs of the two latency tests (known issues); 101 of 102 cover points hit (the full-store refusal missed, see known issues) | `make coverage` |
+| Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 49 rows (30 drawn, 19 at the lines of the decision-unit, output and store mends), every row applied: 49 killed, none waived | `make mutants` |
 | Store cells never lost or duplicated, 8 cells | proof | bounded at 15 to 16 cycles, the reader's properties at 18, 5 of 5 feed_store tasks pass (see known issues) | `make formal` |
 | Route and link model, decision-pipeline model | pass | route model at one and two server answers, 381,340 and 908,843 states; pipeline model in three configurations, 662,506, 196,769 and 1,164,696 states, no error (the last one went past the target's limit of 600 s on a loaded machine and was run again alone, see the known issues) | `make model` |
 
-`make test` runs 355 feed tests, 132 in the 8 unit folders and 223 in the 35
-top-level modules. In the last run 349 passed, and the two latency tests and
-four tests of `test_end_corners` (a second copy of a session end that comes a
-few cycles behind the first is not counted) failed as known issues. The proof
-rows were measured on the merged design with the line queues, the
-host-command flush and the session-end marker from a timer event, before four
-later mends of the decision unit (the lost mark of a store refusal, LEARN on
-packets still being stored, host commands merged per feed and the gap below a
-session end left to the gap rules), which the proofs do not reach. The other
-rows come from this design.
+`make test` runs 397 feed tests, 138 in the 8 unit folders and 259 in the 38
+top-level modules. In the last run 395 passed, and the two latency tests
+failed as known issues. The proof rows were measured on the merged design
+with the line queues, the host-command flush and the session-end marker from
+a timer event, before five later mends of the decision unit (the lost mark of
+a store refusal, LEARN on packets still being stored, host commands merged
+per feed, the gap below a session end left to the gap rules, and the drops
+after a feed ended or was disabled), which the proofs do not reach. The
+other rows come from this design.
 
 ## Engine documents
 
