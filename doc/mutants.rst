@@ -160,11 +160,13 @@ have joined the run. To run chosen units by hand, name their test folders::
 For each unit it first runs the unit tests on an unchanged copy (the
 baseline), so that a test that already fails is never credited with a kill.
 Then every fault gets its own copy, without ``.git`` and ``build``, where the
-line is checked and changed and ``make test TESTS=dv/unit/<unit>`` runs with
-a build folder of its own. Rows run in parallel, one per core. A run stops as
-soon as a test that passes on the baseline fails or fires a checker
-assertion, so only survivors run their unit tests to the end. One fault may
-take at most 480 s of wall-clock time.
+line is checked and changed and ``make test TESTS="dv/unit/<unit> --jobs 1"``
+runs with a build folder of its own. Rows run in parallel, one per core, and
+each runs its folder's test modules one after another, so the machine carries
+one simulator per core. A run stops as soon as a test that passes on the
+baseline fails or fires a checker assertion, so only survivors run their unit
+tests to the end. One fault may take at most 480 s of wall-clock time, and at
+most three times its unit's baseline plus 60 s.
 
 .. list-table:: Outcomes
    :header-rows: 1

@@ -48,7 +48,7 @@ The rows of chosen units run alone when their test folders are named::
 
 The run works as for the engine. Each unit first runs unchanged (the
 baseline). Then every fault gets its own copy, in which ``make test
-TESTS=dv/feed/unit/<unit>`` runs until a test that passes on the baseline
+TESTS="dv/feed/unit/<unit> --jobs 1"`` runs until a test that passes on the baseline
 fails or fires a checker assertion. The outcomes and the exit status are
 those of the engine's run, and a survivor may be listed by its id in the feed
 handler's known-issues list. ``make mutants`` fails when either table fails.
@@ -419,3 +419,9 @@ baseline passed, every row applied at its line, and all 49 rows were killed,
 five of them by a checker assertion before any test failed (F11, F23, F24,
 F29 and F36). None is waived or proved equivalent. The killing test of every
 row is in the feed table.
+
+``make mutants`` on this design, with each row's tests run one module after
+another, then ran the engine's table and this one. All 49 feed rows were
+killed in 599 s, F37 after 304 s, the longest. In the run before that change,
+in which every row ran its folder's modules in parallel, F37 reached the
+480 s limit under the load of the other rows and the run failed.

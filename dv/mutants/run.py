@@ -93,8 +93,11 @@ class Run:
         self.final_progress = {}
 
     def start(self):
+        # One simulator per run, so that the campaign's workers alone set the
+        # load. A folder's modules in parallel under every worker overloaded
+        # the machine and pushed slow kills past the wall-clock limit.
         command = ["make", "--no-print-directory", "-C", str(self.repository), "test",
-                   f"TESTS={self.folder}", f"BUILD={self.build}"]
+                   f"TESTS={self.folder} --jobs 1", f"BUILD={self.build}"]
         self.started = time.monotonic()
         with open(self.log, "w") as log:
             self.process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
