@@ -194,7 +194,7 @@ from runs of those targets for the engine alone, on the design with the
 transmit mends and for the mutants also the arbiter's host age, described in
 the mutation run and the formal proofs documents. The last `.ci/run` on a
 clean clone of this design ran both blocks' lint, tests, elaboration,
-coverage, proofs and mutants in 66 minutes on eight cores, past the 30
+coverage, proofs and mutants in 77 minutes on eight cores, past the 30
 minutes that CI aims at.
 
 ## Status
