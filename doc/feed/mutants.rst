@@ -422,6 +422,10 @@ row is in the feed table.
 
 ``make mutants`` on this design, with each row's tests run one module after
 another, then ran the engine's table and this one. All 49 feed rows were
-killed in 599 s, F37 after 304 s, the longest. In the run before that change,
+killed in 599 s, F37 after 304 s, the longest. The first test to fail is now
+often one of ``test_decide``, which runs first, so the feed table, which
+records the first failing test of the last run, names other tests for some
+rows than the tables above, which name the test that killed each row when it
+was placed. In the run before that change,
 in which every row ran its folder's modules in parallel, F37 reached the
 480 s limit under the load of the other rows and the run failed.
