@@ -31,7 +31,7 @@ include tools/pnr.mk
 VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) rtl/lint_waivers.vlt
 SLANG_LINT = $(SLANG) --quiet -Werror --top $(TOP)
 
-.PHONY: all lists lint lint-feed test coverage elab elab-feed synth synth-feed pnr gate model formal mutants versions clean
+.PHONY: all lists lint lint-feed test coverage elab elab-feed synth synth-engine synth-feed pnr gate gate-feed model formal mutants versions clean
 
 all: lint test elab
 
@@ -80,21 +80,28 @@ elab-feed: RTL_LIST := $(FEED_RTL_LIST)
 elab-feed: lists
 	$(ELAB_COMMAND)
 
-synth: lists
+# Both blocks at the slow corner, the feed handler into a build folder of its own
+synth: synth-engine synth-feed
+
+synth-engine: lists
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the ASAP7 platform's flow folder"; exit 1; }
 	mkdir -p $(BUILD)/synth
 	$(SYNTH_COMMAND) 2>&1 | tee $(BUILD)/synth/synth.log; exit $${PIPESTATUS[0]}
 
-# The feed handler alone, into its own build folder
 synth-feed:
-	$(MAKE) --no-print-directory synth TOP=$(FEED_TOP) RTL_LIST=$(FEED_RTL_LIST) SDC=syn/gft_feed.sdc \
+	$(MAKE) --no-print-directory synth-engine TOP=$(FEED_TOP) RTL_LIST=$(FEED_RTL_LIST) SDC=syn/gft_feed.sdc \
 		BUILD=$(BUILD)/feed
 
-# Release flow: every unit laid out and proved equal to its RTL, then the whole
-# synthesized netlist runs a top-level test from unknown register values
+# Release flow: every unit of both blocks laid out and proved equal to its RTL, then each block's
+# synthesized netlist runs a top-level test from unknown register values. Every step runs, and any
+# failure fails the target.
 pnr: synth
-	$(PNR_COMMAND)
-	$(MAKE) gate
+	status=0; \
+	$(PNR_COMMAND) $(TOP) $(BUILD)/pnr/$(TOP) || status=1; \
+	$(PNR_COMMAND) $(FEED_TOP) $(BUILD)/pnr/$(FEED_TOP) || status=1; \
+	$(MAKE) --no-print-directory gate || status=1; \
+	$(MAKE) --no-print-directory gate-feed || status=1; \
+	exit $$status
 
 gate:
 	@test -f $(BUILD)/synth/$(TOP).v || { echo "no netlist $(BUILD)/synth/$(TOP).v, run make synth"; exit 1; }

@@ -1,9 +1,12 @@
-# Layout of one unit of the engine for the ASAP7 platform of OpenROAD-flow-scripts.
-# UNIT names the unit and PNR_NETLIST its synthesized netlist; both come from the make call.
+# Layout of one unit of a block for the ASAP7 platform of OpenROAD-flow-scripts.
+# UNIT names the unit, PNR_MODULE its module, PNR_NETLIST its synthesized netlist and PNR_BUDGETS
+# the port budgets of its block; all come from the make call.
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(UNIT)
+export DESIGN_NAME = $(PNR_MODULE)
 export DESIGN_NICKNAME = $(UNIT)
+export PNR_UNIT = $(UNIT)
+export PNR_BUDGETS
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SDC)

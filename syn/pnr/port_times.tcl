@@ -1,6 +1,6 @@
-# Arrival and required times at the unit ports of the synthesized engine, for budgets.py
+# Arrival and required times at the unit ports of a synthesized block, for budgets.py
 #
-# Environment: BUDGET_NETLIST (the engine's netlist with the units kept as modules), BUDGET_TOP,
+# Environment: BUDGET_NETLIST (the block's netlist with the units kept as modules), BUDGET_TOP,
 # BUDGET_SDC, BUDGET_UNITS (the unit list), BUDGET_LIBS (Liberty files) and BUDGET_OUT.
 # Times are in the library unit (ps for ASAP7). The clock is ideal and wires have no delay.
 
@@ -72,14 +72,27 @@ proc set_clock_uncertainty {args} {
 
 read_sdc $::env(BUDGET_SDC)
 
-# Units by module name, variants of one module (m$1) included
+# Units by module name, variants of one module (m$1, m__hash for other parameters) included, or by instance where a unit row
+# names one (instance=PATH)
 set units {}
+array set module_of {}
+array set instance_of {}
 set handle [open $::env(BUDGET_UNITS)]
 foreach line [split [read $handle] "\n"] {
   regsub {#.*} $line {} line
   set words [regexp -all -inline {\S+} $line]
-  if {[llength $words]} {
-    lappend units [lindex $words 0]
+  if {![llength $words]} {
+    continue
+  }
+  set unit [lindex $words 0]
+  lappend units $unit
+  set module_of($unit) $unit
+  foreach word [lrange $words 1 end] {
+    if {[string match module=* $word]} {
+      set module_of($unit) [string range $word 7 end]
+    } elseif {[string match instance=* $word]} {
+      set instance_of($unit) [string range $word 9 end]
+    }
   }
 }
 close $handle
@@ -87,14 +100,26 @@ close $handle
 array set unit_of {}
 foreach cell [get_cells *] {
   regsub {\$.*} [get_property $cell ref_name] {} module
-  if {$module in $units} {
-    set unit_of([get_full_name $cell]) $module
+  regsub {__[0-9a-f]{8}$} $module {} module
+  set path [get_full_name $cell]
+  foreach unit $units {
+    if {$module_of($unit) ne $module} {
+      continue
+    }
+    if {[info exists instance_of($unit)]} {
+      # Generate blocks may come out as escaped names, so the brackets are compared as written
+      regsub -all {\\} $path {} plain
+      if {$plain ne $instance_of($unit)} {
+        continue
+      }
+    }
+    set unit_of($path) $unit
   }
 }
 foreach unit $units {
   set found 0
-  foreach {path module} [array get unit_of] {
-    if {$module eq $unit} {
+  foreach {path named} [array get unit_of] {
+    if {$named eq $unit} {
       incr found
     }
   }

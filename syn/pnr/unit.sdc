@@ -1,10 +1,10 @@
-# Constraints of one unit laid out alone (times in ps)
+# Constraints of one unit of a block laid out alone (times in ps)
 
 set clock_period 2560
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Clock uncertainty, as in syn/gft_toe.sdc. Setup keeps 50 ps for the cycle jitter of the clock
+# Clock uncertainty, as in the block constraints. Setup keeps 50 ps for the cycle jitter of the clock
 # divided down from the SerDes (20 ps) and for skew between the unit trees and on-chip variation,
 # which the corner libraries do not model (30 ps). Hold keeps 20 ps for the skew and variation
 # alone, since both ends of a hold check see the same edge.
@@ -27,22 +27,13 @@ if {[info exists ::port_clock_leaves]} {
   set late_leaf [list -reference_pin [get_pins $late_pin]]
 }
 
-# Port budgets from budgets.tcl. A port that no row names carries a constant or is read by nothing
-# in the engine, so its input counts from the edge and its output may take the whole period. The
-# uncertainty of a path between units is charged once, at the register that captures it, so an
-# output port is given it back.
-set budget_file [file join [file dirname [info script]] budgets.tcl]
-if {![file exists $budget_file]} {
-  # The flow reads a copy of this file in its results folder
-  set budget_file [file join [file dirname $::env(PNR_SDC)] budgets.tcl]
-}
-source $budget_file
-
-# The router's current_design gives the name, synthesis gives a handle
-set unit [current_design]
-if {![regexp {^gft_\w+$} $unit]} {
-  set unit [get_name $unit]
-}
+# Port budgets of the unit's block (PNR_BUDGETS, syn/pnr/BLOCK_budgets.tcl), for the unit that
+# PNR_UNIT names. A port that no row names carries a constant or is read by nothing in the block, so
+# its input counts from the edge and its output may take the whole period. The uncertainty of a path
+# between units is charged once, at the register that captures it, so an output port is given it
+# back.
+source $::env(PNR_BUDGETS)
+set unit $::env(PNR_UNIT)
 
 proc budget_ports {port bits} {
   if {$bits eq {}} {
@@ -81,8 +72,8 @@ foreach {row_unit port direction bits boundary early} $port_budgets {
   }
 }
 
-# rst_n is the engine's synchronized reset. Before placement it has no buffer tree, so it is not
-# timed. Once the tree is built it is a synchronous input: half the period goes to the engine's
+# rst_n is the block's synchronized reset. Before placement it has no buffer tree, so it is not
+# timed. Once the tree is built it is a synchronous input: half the period goes to the block's
 # tree from the synchronizer to this unit, the rest to the unit's own tree and the recovery time.
 if {[info exists ::port_clock_leaves]} {
   unset_path_exceptions -from [get_ports rst_n]
