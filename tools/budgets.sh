@@ -1,12 +1,16 @@
 #!/usr/bin/env bash
-# Port budgets of the layout units: the engine synthesized with its units kept, timed at their ports
-# Usage: tools/budgets.sh BUILD_DIR [OUT]   (writes OUT, syn/pnr/budgets.tcl by default)
-# NUM_CORES sets the threads of synthesis.
+# Port budgets of the layout units: a block synthesized with its units kept, timed at their ports
+# Usage: tools/budgets.sh BLOCK BUILD_DIR [OUT]   (BLOCK gft_toe or gft_feed; writes OUT,
+# syn/pnr/BLOCK_budgets.tcl by default). NUM_CORES sets the threads of synthesis.
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
-build="$(mkdir -p "$1" && cd "$1" && pwd)"
-out="$(realpath -m "${2:-$root/syn/pnr/budgets.tcl}")"
+block="$1"
+build="$(mkdir -p "$2" && cd "$2" && pwd)"
+out="$(realpath -m "${3:-$root/syn/pnr/${block}_budgets.tcl}")"
+units="syn/pnr/$block.units"
+sdc="syn/$block.sdc"
+[[ -f "$root/$units" && -f "$root/$sdc" ]] || { echo "unknown block $block"; exit 1; }
 : "${FLOW_HOME:?FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts}"
 cores="${NUM_CORES:-$(nproc)}"
 lib_dir="$FLOW_HOME/platforms/asap7/lib/NLDM"
@@ -24,12 +28,12 @@ libs=(
 
 cd "$root"
 echo "synthesis with the units kept, log in $build/synth.log"
-gatesyn tools/budgets.tcl gft_toe rtl/gft_toe.f syn/gft_toe.sdc syn/pnr/units.txt "$build" "$cores" \
+gatesyn tools/budgets.tcl "$block" "rtl/$block.f" "$sdc" "$units" "$build" "$cores" \
   '*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*' "${libs[@]}" > "$build/synth.log" 2>&1
 
 echo "times at the unit ports, log in $build/times.log"
-BUDGET_NETLIST="$build/gft_toe.v" BUDGET_TOP=gft_toe BUDGET_SDC=syn/gft_toe.sdc \
-  BUDGET_UNITS=syn/pnr/units.txt BUDGET_LIBS="${libs[*]}" BUDGET_OUT="$build/port_times.txt" \
+BUDGET_NETLIST="$build/$block.v" BUDGET_TOP="$block" BUDGET_SDC="$sdc" \
+  BUDGET_UNITS="$units" BUDGET_LIBS="${libs[*]}" BUDGET_OUT="$build/port_times.txt" \
   sta -no_splash -exit syn/pnr/port_times.tcl > "$build/times.log" 2>&1
 
-python3 syn/pnr/budgets.py "$build/port_times.txt" "$out"
+python3 syn/pnr/budgets.py "$build/port_times.txt" "$out" "$block"

@@ -1,4 +1,4 @@
-# Synthesis of the engine with its layout units kept as modules, for the port budgets
+# Synthesis of a block with its layout units kept as modules, for the port budgets
 
 lassign $argv top file_list sdc units_file out_dir threads dont_use
 set libraries [lrange $argv 7 end]
@@ -34,8 +34,8 @@ proc read_file_list {path} {
   return $files
 }
 
-# First word of each line of the unit list, settings after it left out
-proc read_units {path} {
+# Module of each unit of the unit list: its module= word, or else its name
+proc read_unit_modules {path} {
   set handle [open $path]
   set text [read $handle]
   close $handle
@@ -44,7 +44,15 @@ proc read_units {path} {
     regsub {#.*} $line {} line
     set words [regexp -all -inline {\S+} $line]
     if {[llength $words]} {
-      lappend units [lindex $words 0]
+      set module [lindex $words 0]
+      foreach word [lrange $words 1 end] {
+        if {[string match module=* $word]} {
+          set module [string range $word 7 end]
+        }
+      }
+      if {$module ni $units} {
+        lappend units $module
+      }
     }
   }
   return $units
@@ -61,8 +69,8 @@ set_design_rules -same_polarity
 set_reset_inputs rst_n
 
 # Each unit keeps the ports of its text and is built where it stands, against the times of the
-# whole engine, so the times at its ports are those of the flat build
-set_keep_hierarchy -in_place {*}[read_units $units_file]
+# whole block, so the times at its ports are those of the flat build
+set_keep_hierarchy -in_place {*}[read_unit_modules $units_file]
 
 read_rtl -top $top {*}[read_file_list $file_list]
 link_design $top

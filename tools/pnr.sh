@@ -1,12 +1,17 @@
 #!/usr/bin/env bash
-# Layout flow of each unit: synthesis, place and route, equivalence of the routed netlist
-# Usage: tools/pnr.sh BUILD_DIR [UNIT ..]   (all units of syn/pnr/units.txt by default)
-# NUM_CORES sets the threads of each step, SYNTH_THREADS those of synthesis alone.
+# Layout flow of each unit of a block: synthesis, place and route, equivalence of the routed netlist
+# Usage: tools/pnr.sh BLOCK BUILD_DIR [UNIT ..]   (BLOCK gft_toe or gft_feed; all units of
+# syn/pnr/BLOCK.units by default). NUM_CORES sets the threads of each step, SYNTH_THREADS those of
+# synthesis alone.
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
-build="$(mkdir -p "$1" && cd "$1" && pwd)"
-shift
+block="$1"
+build="$(mkdir -p "$2" && cd "$2" && pwd)"
+shift 2
+units_file="$root/syn/pnr/$block.units"
+budgets_file="$root/syn/pnr/${block}_budgets.tcl"
+[[ -f "$units_file" && -f "$root/rtl/$block.f" ]] || { echo "unknown block $block"; exit 1; }
 : "${FLOW_HOME:?FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts}"
 cores="${NUM_CORES:-$(nproc)}"
 synth_threads="${SYNTH_THREADS:-$cores}"
@@ -29,19 +34,35 @@ for lib in "${cell_libs[@]}"; do fast_libs+=("${lib/_SS_/_FF_}"); done
 for macro in "${macros[@]}"; do fast_libs+=("$lib_dir/$macro.lib"); done
 dont_use=('*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*')
 
-# Each line of units.txt names a unit and then any flow variables of its own (VAR=value)
-declare -A unit_settings
+# Each line of the unit list names a unit, then its module (module=, the name by default), its
+# instance in the block (instance=, for a module used more than once), parameters of the unit's
+# synthesis (-GNAME=VALUE) and flow variables of its own (VAR=value)
+declare -A unit_module unit_params unit_settings
 all_units=()
-while read -r name settings; do
+while read -r name words; do
   all_units+=("$name")
-  unit_settings[$name]="$settings"
-done < <(sed -e 's/#.*//' -e '/^\s*$/d' "$root/syn/pnr/units.txt")
+  unit_module[$name]="$name"
+  unit_params[$name]=""
+  unit_settings[$name]=""
+  for word in $words; do
+    case "$word" in
+      module=*) unit_module[$name]="${word#module=}" ;;
+      instance=*) ;;
+      -G*) unit_params[$name]+=" $word" ;;
+      *=*) unit_settings[$name]+=" $word" ;;
+      *) echo "$units_file: unit $name: unknown word $word"; exit 1 ;;
+    esac
+  done
+done < <(sed -e 's/#.*//' -e '/^\s*$/d' "$units_file")
 if (($#)); then
   units=("$@")
+  for unit in "${units[@]}"; do
+    [[ -n "${unit_module[$unit]:-}" ]] || { echo "$unit is no unit of $units_file"; exit 1; }
+  done
 else
   units=("${all_units[@]}")
 fi
-mapfile -t sources < <(python3 -c "import sys; sys.path.insert(0, sys.argv[1]); import run_tests; print(\"\\n\".join(run_tests.read_file_list(sys.argv[2])))" "$root/dv" "$root/rtl/gft_toe.f")
+mapfile -t sources < <(python3 -c "import sys; sys.path.insert(0, sys.argv[1]); import run_tests; print(\"\\n\".join(run_tests.read_file_list(sys.argv[2])))" "$root/dv" "$root/rtl/$block.f")
 
 lib_args=()
 for lib in "${slow_libs[@]}"; do lib_args+=(--lib "$lib"); done
@@ -54,6 +75,8 @@ dont_use_args=()
 for pattern in "${dont_use[@]}"; do dont_use_args+=(--dont-use "$pattern"); done
 
 for unit in "${units[@]}"; do
+  module="${unit_module[$unit]}"
+  read -r -a params <<< "${unit_params[$unit]}"
   work="$build/$unit"
   rm -rf "$work"
   mkdir -p "$work/eq/in"
@@ -61,7 +84,7 @@ for unit in "${units[@]}"; do
   started=$SECONDS
 
   # Synthesis at the slow corner
-  if ! gatesyn --top "$unit" "${lib_args[@]}" --threads "$synth_threads" "${dont_use_args[@]}" \
+  if ! PNR_UNIT="$unit" PNR_BUDGETS="$budgets_file" gatesyn --top "$module" "${params[@]}" "${lib_args[@]}" --threads "$synth_threads" "${dont_use_args[@]}" \
     --sdc "$root/syn/pnr/unit.sdc" --same-polarity -o "$work/$unit.v" "${sources[@]}" \
     > "$work/synth.log" 2>&1; then
     echo "synthesis failed" > "$work/flow.status"
@@ -72,7 +95,8 @@ for unit in "${units[@]}"; do
   # Place and route through the stock flow
   read -r -a settings <<< "${unit_settings[$unit]:-}"
   set +e
-  make -f "$FLOW_HOME/Makefile" "${settings[@]}" DESIGN_CONFIG="$root/syn/pnr/config.mk" UNIT="$unit" PNR_ROOT="$root" \
+  make -f "$FLOW_HOME/Makefile" "${settings[@]}" DESIGN_CONFIG="$root/syn/pnr/config.mk" UNIT="$unit" \
+    PNR_MODULE="$module" PNR_BUDGETS="$budgets_file" PNR_ROOT="$root" \
     PNR_NETLIST="$work/$unit.v" PNR_SDC="$root/syn/pnr/unit.sdc" WORK_HOME="$work/flow" \
     NUM_CORES="$cores" OPENROAD_EXE=/usr/local/bin/laypnr > "$work/flow.log" 2>&1
   echo "$?" > "$work/flow.status"
@@ -94,12 +118,12 @@ for unit in "${units[@]}"; do
   if [[ -f "$routed" ]]; then
     cp "$routed" "$work/eq/in/net.v"
     set +e
-    gatesyn ref --top "$unit" "${box_args[@]}" -o "$work/eq/in/ref.v" "${sources[@]}" "${macro_models[@]}" \
+    gatesyn ref --top "$module" "${params[@]}" "${box_args[@]}" -o "$work/eq/in/ref.v" "${sources[@]}" "${macro_models[@]}" \
       > "$work/eq/ref.log" 2>&1
     ref_status=$?
     set -e
     # Cell libraries only: the macros are the reference's black boxes
-    python3 - "$work/eq/job.yaml" "$unit" "${cell_libs[@]}" <<'PY'
+    python3 - "$work/eq/job.yaml" "$module" "${cell_libs[@]}" <<'PY'
 import sys
 path, top, libs = sys.argv[1], sys.argv[2], sys.argv[3:]
 quoted = ", ".join(f"'{lib}'" for lib in libs)
