@@ -22,6 +22,7 @@ rtl/tx/gft_tx_frame.sv
 rtl/tx/gft_tx_header.sv
 rtl/tx/gft_tx_late.sv
 rtl/tx/gft_tx_pool.sv
+rtl/tx/gft_tx_pool_cells.sv
 rtl/tx/gft_tx_pool_copy.sv
 rtl/tx/gft_tx_pool_lists.sv
 rtl/tx/gft_tx_template.sv

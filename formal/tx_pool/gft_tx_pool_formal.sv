@@ -241,7 +241,7 @@ module gft_tx_pool_formal
       end
 
       free_cells <= free_cells - (reserve_valid ? COUNT_W'(reserve_count) : '0)
-          + (release_valid ? COUNT_W'(reservation_count) : '0) + COUNT_W'(u_pool.return_pop);
+          + (release_valid ? COUNT_W'(reservation_count) : '0) + COUNT_W'(u_pool.u_cells.return_pop);
       for (int s = 0; s < NUM_SESSIONS; s++) begin
         listed_cells[s] <= listed_cells[s]
             + (commit_valid && (reservation_session == GFT_SESSION_W'(s)) ? COUNT_W'(reservation_count) : '0)
@@ -250,7 +250,7 @@ module gft_tx_pool_formal
       end
 
       for (int c = 0; c < NUM_CELLS; c++) begin
-        if (u_pool.return_pop && (u_pool.return_cell[0] == cell_index_t'(c))) begin
+        if (u_pool.u_cells.return_pop && (u_pool.u_cells.return_cell[0] == cell_index_t'(c))) begin
           cell_state[c] <= CELL_FREE;
         end
         for (int j = 0; j < GFT_MSG_CELLS; j++) begin
@@ -362,7 +362,7 @@ module gft_tx_pool_formal
     end
     held_total = '0;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      held_total = held_total + COUNT_W'(u_pool.held[s]);
+      held_total = held_total + COUNT_W'(u_pool.u_cells.held[s]);
     end
   end
 
@@ -380,17 +380,17 @@ module gft_tx_pool_formal
 
   always_comb begin
     for (int i = 0; i < NUM_CELLS; i++) begin
-      read_slot      = u_pool.u_free_list.read_pointer + cell_index_t'(i);
-      entry_valid[i] = i < int'(u_pool.free_level);
-      entry_cell[i]  = u_pool.u_free_list.g_flops.memory[read_slot];
+      read_slot      = u_pool.u_cells.u_free_list.read_pointer + cell_index_t'(i);
+      entry_valid[i] = i < int'(u_pool.u_cells.free_level);
+      entry_cell[i]  = u_pool.u_cells.u_free_list.g_flops.memory[read_slot];
     end
     for (int i = 0; i < TXC_PREFETCH_SLOTS; i++) begin
-      entry_valid[NUM_CELLS+i] = i < int'(u_pool.prefetch_count);
-      entry_cell[NUM_CELLS+i]  = u_pool.prefetch[i];
+      entry_valid[NUM_CELLS+i] = i < int'(u_pool.u_cells.prefetch_count);
+      entry_cell[NUM_CELLS+i]  = u_pool.u_cells.prefetch[i];
     end
     for (int i = 0; i < RETURN_DEPTH; i++) begin
-      entry_valid[FREE_ENTRIES+i] = i < int'(u_pool.return_count);
-      entry_cell[FREE_ENTRIES+i]  = u_pool.return_cell[i];
+      entry_valid[FREE_ENTRIES+i] = i < int'(u_pool.u_cells.return_count);
+      entry_cell[FREE_ENTRIES+i]  = u_pool.u_cells.return_cell[i];
     end
 
     free_duplicate = 1'b0;
@@ -422,13 +422,13 @@ module gft_tx_pool_formal
       returning_queue[s] = '0;
     end
     for (int i = 0; i < RETURN_DEPTH; i++) begin
-      if (i < int'(u_pool.return_count)) begin
-        if ((u_pool.return_session[i] != cell_session[u_pool.return_cell[i]])
-            || (32'(cell_session[u_pool.return_cell[i]]) >= NUM_SESSIONS)) begin
+      if (i < int'(u_pool.u_cells.return_count)) begin
+        if ((u_pool.u_cells.return_session[i] != cell_session[u_pool.u_cells.return_cell[i]])
+            || (32'(cell_session[u_pool.u_cells.return_cell[i]]) >= NUM_SESSIONS)) begin
           return_session_ok = 1'b0;
         end
         for (int s = 0; s < NUM_SESSIONS; s++) begin
-          if (cell_session[u_pool.return_cell[i]] == GFT_SESSION_W'(s)) begin
+          if (cell_session[u_pool.u_cells.return_cell[i]] == GFT_SESSION_W'(s)) begin
             returning_queue[s] = returning_queue[s] + 1'b1;
           end
         end
@@ -445,18 +445,18 @@ module gft_tx_pool_formal
   logic reclaim_ok;
 
   always_comb begin
-    count_ok = (COUNT_W'(u_pool.free_level) + COUNT_W'(u_pool.prefetch_count)
+    count_ok = (COUNT_W'(u_pool.u_cells.free_level) + COUNT_W'(u_pool.u_cells.prefetch_count)
         + held_total) == COUNT_W'(NUM_CELLS);
     free_count_ok = COUNT_W'(pool_all_free_count) == free_cells;
 
     held_ok = 1'b1;
     for (int s = 0; s < GFT_SESSIONS; s++) begin
-      if ((s >= NUM_SESSIONS) && (u_pool.held[s] != '0)) begin
+      if ((s >= NUM_SESSIONS) && (u_pool.u_cells.held[s] != '0)) begin
         held_ok = 1'b0;
       end
     end
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      if (u_pool.held[s] != GFT_QUOTA_W'(session_cells[s])) begin
+      if (u_pool.u_cells.held[s] != GFT_QUOTA_W'(session_cells[s])) begin
         held_ok = 1'b0;
       end
     end
@@ -556,18 +556,18 @@ module gft_tx_pool_formal
   logic        write_ok;
   logic        owned_ok;
 
-  assign written_cell = u_pool.write_buffer.cell_index[CELL_INDEX_W-1:0];
+  assign written_cell = u_pool.u_cells.write_buffer.cell_index[CELL_INDEX_W-1:0];
 
   always_comb begin
-    write_ok = !u_pool.write_buffer.valid
+    write_ok = !u_pool.u_cells.write_buffer.valid
         || (((cell_state[written_cell] == CELL_RESERVED) || (cell_state[written_cell] == CELL_LISTED))
-            && (cell_tag[written_cell] == u_pool.write_buffer.generation));
+            && (cell_tag[written_cell] == u_pool.u_cells.write_buffer.generation));
     owned_ok = 1'b1;
     for (int c = 0; c < NUM_CELLS; c++) begin
-      if (u_pool.cell_owned[c] != ((cell_state[c] == CELL_RESERVED) || (cell_state[c] == CELL_LISTED))) begin
+      if (u_pool.u_cells.cell_owned[c] != ((cell_state[c] == CELL_RESERVED) || (cell_state[c] == CELL_LISTED))) begin
         owned_ok = 1'b0;
       end
-      if (u_pool.cell_owned[c] && (u_pool.cell_generation[c] != cell_tag[c])) begin
+      if (u_pool.u_cells.cell_owned[c] && (u_pool.u_cells.cell_generation[c] != cell_tag[c])) begin
         owned_ok = 1'b0;
       end
     end
@@ -636,31 +636,31 @@ module gft_tx_pool_formal
   logic reservation_ok;
 
   always_comb begin
-    ready_ok = pool_all_ready == !u_pool.init_active;
+    ready_ok = pool_all_ready == !u_pool.u_cells.init_active;
 
     init_ok  = 1'b1;
-    if (u_pool.init_active) begin
-      init_ok = !reservation_open && !free_duplicate && (u_pool.return_count == '0)
+    if (u_pool.u_cells.init_active) begin
+      init_ok = !reservation_open && !free_duplicate && (u_pool.u_cells.return_count == '0)
           && (free_cells == COUNT_W'(NUM_CELLS))
-          && (32'(u_pool.init_index) < NUM_CELLS)
-          && (32'(u_pool.free_level) + 32'(u_pool.prefetch_count) == 32'(u_pool.init_index));
+          && (32'(u_pool.u_cells.init_index) < NUM_CELLS)
+          && (32'(u_pool.u_cells.free_level) + 32'(u_pool.u_cells.prefetch_count) == 32'(u_pool.u_cells.init_index));
       for (int c = 0; c < NUM_CELLS; c++) begin
-        if ((cell_state[c] != CELL_FREE) || (in_free_side[c] != (c < int'(u_pool.init_index)))) begin
+        if ((cell_state[c] != CELL_FREE) || (in_free_side[c] != (c < int'(u_pool.u_cells.init_index)))) begin
           init_ok = 1'b0;
         end
       end
     end
 
-    pointers_ok = u_pool.u_free_list.write_pointer
-        == u_pool.u_free_list.read_pointer + cell_index_t'(u_pool.free_level)
-        && (32'(u_pool.free_level) <= NUM_CELLS)
-        && (32'(u_pool.prefetch_count) <= TXC_PREFETCH_SLOTS)
-        && (32'(u_pool.return_count) <= RETURN_DEPTH);
+    pointers_ok = u_pool.u_cells.u_free_list.write_pointer
+        == u_pool.u_cells.u_free_list.read_pointer + cell_index_t'(u_pool.u_cells.free_level)
+        && (32'(u_pool.u_cells.free_level) <= NUM_CELLS)
+        && (32'(u_pool.u_cells.prefetch_count) <= TXC_PREFETCH_SLOTS)
+        && (32'(u_pool.u_cells.return_count) <= RETURN_DEPTH);
 
-    reservation_ok = u_pool.reservation_valid == reservation_open;
+    reservation_ok = u_pool.u_cells.reservation_valid == reservation_open;
     if (reservation_open) begin
-      reservation_ok = reservation_ok && (u_pool.reservation_count == reservation_count)
-          && (u_pool.reservation_session == reservation_session)
+      reservation_ok = reservation_ok && (u_pool.u_cells.reservation_count == reservation_count)
+          && (u_pool.u_cells.reservation_session == reservation_session)
           && (reservation_count != '0) && (32'(reservation_count) <= GFT_MSG_CELLS)
           && (32'(reservation_session) < NUM_SESSIONS);
     end
@@ -682,7 +682,7 @@ module gft_tx_pool_formal
     end
     for (int j = 0; j < GFT_MSG_CELLS; j++) begin
       if (reservation_open && (j < int'(reservation_count))) begin
-        if (u_pool.reservation_cell[j] != reservation_cell[j]) begin
+        if (u_pool.u_cells.reservation_cell[j] != reservation_cell[j]) begin
           reservation_ok = 1'b0;
         end
         for (int k = 0; k < j; k++) begin
@@ -701,7 +701,7 @@ module gft_tx_pool_formal
   always_comb begin
     reference_ok = free_cells <= COUNT_W'(NUM_CELLS);
     reference_total = free_cells + (reservation_open ? COUNT_W'(reservation_count) : '0)
-        + COUNT_W'(u_pool.return_count);
+        + COUNT_W'(u_pool.u_cells.return_count);
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       reference_total = reference_total + listed_cells[s];
       if (listed_cells[s] > COUNT_W'(NUM_CELLS)) begin

@@ -27,10 +27,10 @@ cover: smtbmc yices
 cover_small: smtbmc yices
 
 [script]
-free_side: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=8 -G RECLAIM_ASSUMED=1 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
-whole: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=8 -G RECLAIM_ASSUMED=0 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
-cover: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=8 -G RECLAIM_ASSUMED=0 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
-small: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=4 -G RECLAIM_ASSUMED=0 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
+free_side: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=8 -G RECLAIM_ASSUMED=1 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_cells.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
+whole: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=8 -G RECLAIM_ASSUMED=0 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_cells.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
+cover: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=8 -G RECLAIM_ASSUMED=0 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_cells.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
+small: read_slang --blackboxed-module fakeram7_256x256 -G NUM_CELLS=4 -G RECLAIM_ASSUMED=0 --top gft_tx_pool_formal gft_pkg.sv gft_txc_pkg.sv gft_fifo.sv gft_ram_1r1w.sv gft_ram_sp.sv fakeram7_256x256.sv gft_tx_pool_cells.sv gft_tx_pool_lists.sv gft_tx_pool.sv gft_tx_pool_formal.sv
 hierarchy -top gft_tx_pool_formal
 proc
 flatten
@@ -52,6 +52,7 @@ free_side: cutpoint w:u_pool.reclaim_push w:u_pool.reclaim_session w:u_pool.recl
 ../../rtl/common/gft_ram_1r1w.sv
 ../../rtl/common/gft_ram_sp.sv
 ../../rtl/common/models/fakeram7_256x256.sv
+../../rtl/tx/gft_tx_pool_cells.sv
 ../../rtl/tx/gft_tx_pool_lists.sv
 ../../rtl/tx/gft_tx_pool.sv
 gft_tx_pool_formal.sv

@@ -6,6 +6,7 @@ rtl/common/gft_fifo.sv
 rtl/common/models/fakeram7_256x256.sv
 rtl/common/models/fakeregfile_128x64.sv
 rtl/checkers/gft_fifo_checker.sv
+rtl/tx/gft_tx_pool_cells.sv
 rtl/tx/gft_tx_pool_lists.sv
 rtl/tx/gft_tx_pool.sv
 rtl/checkers/gft_tx_pool_checker.sv

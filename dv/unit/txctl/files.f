@@ -10,6 +10,7 @@ rtl/tx/gft_tcp_tx_arm.sv
 rtl/tx/gft_tcp_tx_timer.sv
 rtl/tx/gft_tcp_tx_status.sv
 rtl/tx/gft_tcp_tx.sv
+rtl/tx/gft_tx_pool_cells.sv
 rtl/tx/gft_tx_pool_lists.sv
 rtl/tx/gft_tx_pool.sv
 rtl/tx/gft_tx_arb.sv
