@@ -67,6 +67,7 @@ module gft_tx_fetch
   logic    [               2:0]                 pool_discard;
 
   // Line requests
+  logic                                         request_line_ok;
   logic                                         request_ok;
   logic                                         request_template;
   logic                                         request_pool;
@@ -77,10 +78,15 @@ module gft_tx_fetch
   logic                                         take;
   logic                                         free_slot;
 
-  assign request_ok       = !request_line[4] && request_line[3:0] <= last_line
-                            && !slot_busy[request_line[SLOT_W-1:0]] && !frame_fetch_stop;
+  assign request_line_ok  = !request_line[4] && request_line[3:0] <= last_line
+                            && !slot_busy[request_line[SLOT_W-1:0]];
+  assign request_ok = request_line_ok && !frame_fetch_stop;
   assign request_template = source == SOURCE_TEMPLATE && request_ok;
-  assign request_pool = source == SOURCE_POOL && request_ok;
+
+  // A pool read is asked for from registers alone, even in the cycle of a
+  // stop, which the frame control settles late in the cycle. The word of a
+  // read taken then is dropped with the other reads outstanding at the stop.
+  assign request_pool = source == SOURCE_POOL && request_line_ok;
   assign pool_taken = request_pool && pool_frame_read_ready;
   assign pool_return = pool_frame_read_valid && pool_discard == '0;
   assign fill = (template_pending && !frame_fetch_stop) || pool_return;
