@@ -61,7 +61,9 @@ Units
        (``gft_tcp_tx_status``)
      - per-session flops
    * - ``gft_tx_pool``
-     - cells, free list and prefetch queue, session lists, quotas, reclaimer
+     - cell RAM and its port, free list and prefetch queue, reservation,
+       quotas and write tags (``gft_tx_pool_cells``), session lists and
+       reclaimer (``gft_tx_pool_lists``)
      - pool RAM, link and message tables
    * - ``gft_tx_arb``
      - picks the next frame at each frame boundary
@@ -385,7 +387,11 @@ read data is back at most three cycles after the read is first asked for
 starts once two 32-byte lines are in the frame builder. The fetch asks for line
 k+4 once the last chunk of line k is taken, and the block builder needs its
 first chunk after the 12 chunks of lines k+1 to k+3, which is about 12 cycles
-at 25G, so three cycles leave a wide margin.
+at 25G, so three cycles leave a wide margin. The fetch asks for a line from its
+own registers alone, even in the cycle in which the frame stops, because the
+stop settles late in the cycle and the request must cross the pool to the RAM
+macros in the same cycle. A line read in that cycle is dropped when it comes
+back, like every read still outstanding at a stop.
 
 Each cell is at every moment in exactly one of the free list, the prefetch
 queue, a reservation, a session list or the reclaimer. ACKs free cells and need

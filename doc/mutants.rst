@@ -285,14 +285,14 @@ The draw gave no row to ``mac_rx`` or ``tx_link``. Three kills came from a
 checker assertion before any test failed (M04, M13 and M22). The killing
 test of every row is in the table.
 
-M20 narrows the cast of ``AVAIL_MAX`` in ``gft_tx_pool`` from
+M20 narrows the cast of ``AVAIL_MAX`` in ``gft_tx_pool_cells`` from
 ``GFT_CELL_W + 1`` to ``GFT_CELL_W - 1`` bits. At the shipped sizes that is
 8 bits, which still holds ``AVAIL_MAX`` (15), so the compare is unchanged.
-``dv/mutants/equivalence.py M20`` proved ``gft_tx_pool`` of the current RTL
-with and without the fault equivalent: eqy split the two designs into 4,891
+``dv/mutants/equivalence.py M20`` proved ``gft_tx_pool_cells`` of the current
+RTL with and without the fault equivalent: eqy split the two designs into 2,492
 partitions and proved every one by temporal induction (``sat`` strategy,
 induction length up to 4), so the proof has no depth bound. The run took
-2,425 s of wall-clock time with three jobs. The cast depends on the package
+399 s of wall-clock time with two jobs. The cast depends on the package
 constant ``GFT_CELL_W``, not on ``NUM_CELLS``, so the fault is equivalent at
 every pool size as long as ``GFT_CELL_W`` is at least 5.
 
