@@ -43,23 +43,11 @@ Targets and checks not met or not run
        spread over every core.
    * - Pool proof time under load
      - The bounded ``tx_pool_whole`` task of ``make formal`` takes about
-       400 to 500 s alone. With the machine at a load of 25 to 30 it did
-       not finish its last step within the 30-minute limit of the pool
-       tasks and failed, and passed when run again at a load of about 20.
-   * - Layout of the pool (``gft_tx_pool``)
-     - ``make pnr`` fails the pool on two checks. Synthesized alone against
-       its port budgets it has 45,651 cells, past the 40,000 of one layout
-       run, and its routed layout misses setup at the slow corner by 55.7 ps.
-       The failing path runs from the frame builder's read request
-       (``frame_pool_read``) across the die to a RAM macro of the cell store.
-       Its budget leaves the pool 462 ps, and the cells and wire to the macro
-       take 432 ps, with the spread of the clock tree and the macro's setup
-       time on top. This is the second layout, with the tree held to 15 ps of
-       skew. The first, without that bound and under port budgets that left
-       no room for port buffers, missed by 181.3 ps with 44,826 cells, and a
-       build for area, tried then, gave the same netlist as the default build.
-       The pool is not laid out in parts, because its own logic beside the
-       list unit is no module of its own.
+       200 to 500 s on a quiet machine (183 s in its last run, beside one
+       other pool task at a load of about 4). With the machine at a load of
+       25 to 30 it did not finish its last step within the 30-minute limit of
+       the pool tasks and failed, and passed when run again at a load of
+       about 20.
    * - Layout of the header unit (``gft_tx_header``)
      - ``make pnr`` fails the header unit on setup at the slow corner by
        53.2 ps and on hold at the fast corner by 2.3 ps. The setup path runs

@@ -181,7 +181,7 @@ tools behind each step and their versions are in
 | Formal proofs | pass | 7 engine tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells; 6 passed in one run at a load of 25 to 30, where the bounded pool task hit its 30-minute limit, and it passed in 403 s run again alone | `make formal` |
 | Elaboration of the whole engine | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
-| Units laid out with every net routed, no DRC, no negative slack at either corner, routed netlist equal | every unit | 20 of 22 units meet every check and all 22 are equal to their RTL; the pool misses setup by 55.7 ps and has 45,651 cells, past 40,000, and the header unit misses setup by 53.2 ps and hold by 2.3 ps, see Layout | `make pnr` |
+| Units laid out with every net routed, no DRC, no negative slack at either corner, routed netlist equal | every unit | 22 of 23 units meet every check and all 23 are equal to their RTL; the header unit misses setup by 53.2 ps and hold by 2.3 ps; the pool's two parts and the fetch were laid out against the current port budgets, the other units against earlier ones, see Layout | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed in 923 cycles on the 291,456-cell netlist of `make synth`, control outputs known from reset | `make gate` |
 
 `make test` runs 320 engine tests, 195 in the 14 unit folders and 125 in the
@@ -222,8 +222,8 @@ known weaknesses.
 `make pnr` takes each unit of the engine alone through synthesis, place and
 route and an equivalence check, and then runs `make gate`. One layout run takes
 at most 40,000 synthesized cells and the whole engine is far past that, so it
-is laid out unit by unit. The frame builder, the transmit TCP unit and the
-receive buffer are past it too, so their parts are laid out instead, and their
+is laid out unit by unit. The frame builder, the transmit TCP unit, the
+retransmit pool and the receive buffer are past it too, so their parts are laid out instead, and their
 own modules only connect those parts. Every unit uses the one design config
 `syn/pnr/config.mk` for the ASAP7 platform of OpenROAD-flow-scripts and the
 one constraint file `syn/pnr/unit.sdc`. The few settings that differ per unit
@@ -247,7 +247,7 @@ which are 1,100 ps on the strategy arm, late word, commit and abort inputs and
 port that no row names carries a constant or is read by nothing in the engine.
 
 The figures come from the engine itself. `tools/budgets.sh` synthesizes it
-with the 22 units kept as modules, times that netlist at the unit ports under
+with the 23 units kept as modules, times that netlist at the unit ports under
 the block constraints and writes `budgets.tcl`. It is run by hand
 (`bash tools/budgets.sh build/budgets`, 5 to 12 minutes on two cores) after
 any change of the RTL, the unit list or the block constraints. That timing has
@@ -282,8 +282,8 @@ timing repair that the flow would otherwise run straight after the clock tree,
 because that repair would pad the inputs for hold against the ideal clock.
 Every port path of a unit thus pays the spread of its own tree. The tree
 builder spends skew on timing unless it is bounded, so the units whose first
-layout missed at their ports (the pool, the template unit, the receive store
-and the header unit) have their tree held to 15 ps of skew (`CTS_MAX_SKEW`).
+layout missed at their ports (the pool, now both of its parts, the template
+unit, the receive store and the header unit) have their tree held to 15 ps of skew (`CTS_MAX_SKEW`).
 
 `rst_n` of a unit is the engine's synchronized reset, which clears every flop
 asynchronously. Before the clock tree it has no buffers and is not timed. Once
@@ -329,10 +329,16 @@ corner or an equivalence check that does not end equal. The slacks of each
 corner come from `syn/pnr/corner_slacks.tcl`, which the layout script runs on
 the final database with its extracted parasitics.
 
-The last run of the layout script of `make pnr` over all 22 units, on this
-design and these constraints, ran three units at a time with `NUM_CORES=2` on
-a shared machine. Twenty units met every check, and every routed netlist was
-proved equal to its RTL. Two units were laid out a second time after a miss,
+The last run of the layout script of `make pnr` over all units, then 22 with
+the pool whole, ran three units at a time with `NUM_CORES=2` on a shared
+machine. Twenty units met every check, and every routed netlist was proved
+equal to its RTL. The pool was then split into its cell store
+(`tx_pool_cells`) and its session lists (`tx_pool_lists`), the fetch
+(`tx_fetch`) was changed to ask for pool reads from its registers alone, and
+the port budgets were generated again. Those three units were laid out alone
+against the new budgets, two at a time, and their rows are from those
+layouts. The other rows are from layouts against the earlier budgets, and
+those units were not laid out again. Two units were laid out a second time after a miss,
 with changed layout settings, and their rows are from that second layout.
 The arbiter (`tx_arb`) was laid out once more, alone, after a later change of
 its RTL (a yielded host frame keeps its wait age), and its row is from that
@@ -352,14 +358,15 @@ equivalence check.
 | tx_template | 15,365 | 23,689 | 1 | 0 | +70.2 | +49.6 | +129.0 | +12.9 | equal | 7 min |
 | tx_header | 9,004 | 31,643 | 1 | 0 | -53.2 | +10.3 | +238.2 | -2.3 | equal | 5 min |
 | tx_late | 3,486 | 4,766 | 0 | 0 | +140.3 | +45.8 | +332.6 | +12.0 | equal | 3 min |
-| tx_fetch | 4,462 | 6,679 | 0 | 0 | +58.8 | +39.9 | +95.2 | +10.1 | equal | 1 min |
+| tx_fetch | 4,469 | 6,666 | 0 | 0 | +63.3 | +51.5 | +131.0 | +11.0 | equal | 1 min |
 | tx_block | 2,486 | 4,176 | 0 | 0 | +75.4 | +45.9 | +130.4 | +8.6 | equal | 2 min |
 | tx_pool_copy | 4,006 | 5,487 | 0 | 0 | +226.2 | +43.1 | +372.0 | +11.1 | equal | 1 min |
 | tx_frame_control | 5,146 | 10,822 | 0 | 0 | +25.1 | +30.2 | +99.3 | +10.1 | equal | 2 min |
 | tcp_tx_arm | 8,349 | 20,582 | 0 | 0 | +58.5 | +32.9 | +144.9 | +10.4 | equal | 12 min |
 | tcp_tx_status | 8,632 | 19,074 | 0 | 0 | +16.8 | +40.7 | +73.0 | +14.0 | equal | 8 min |
 | tcp_tx_timer | 29,032 | 51,135 | 0 | 0 | +66.1 | +54.4 | +129.9 | +10.8 | equal | 5 min |
-| tx_pool | 45,651 | 85,451 | 24 | 0 | -55.7 | +39.7 | +135.3 | +13.7 | equal | 47 min |
+| tx_pool_cells | 19,610 | 38,409 | 12 | 0 | +32.3 | +56.4 | +88.1 | +12.0 | equal | 4 min |
+| tx_pool_lists | 26,090 | 39,149 | 12 | 0 | +96.1 | +49.2 | +410.8 | +10.9 | equal | 4 min |
 | tx_arb | 9,704 | 13,188 | 0 | 0 | +53.1 | +47.0 | +130.4 | +12.3 | equal | 2 min |
 | pcs_rx | 1,857 | 2,391 | 0 | 0 | +244.7 | +27.5 | +338.9 | +10.3 | equal | 1 min |
 | mac_rx | 1,676 | 2,209 | 0 | 0 | +616.1 | +43.8 | +684.4 | +10.6 | equal | 1 min |
@@ -370,17 +377,19 @@ equivalence check.
 | session_table | 20,670 | 42,491 | 0 | 0 | +33.2 | +55.4 | +228.3 | +12.3 | equal | 13 min |
 | regs | 12,856 | 30,963 | 0 | 0 | +52.5 | +22.4 | +242.5 | +0.4 | equal | 4 min |
 
-Two units miss, and the known issues list both. The pool (`tx_pool`) has
-45,651 synthesized cells, past the 40,000 of one layout run, and misses setup
-at the slow corner by 55.7 ps on the path from the frame builder's read
-request across its die to a RAM macro of the cell store. Its port budget
-leaves the pool 462 ps for that path, and the cells and wire to the macro take
-432 ps before the spread of the tree and the macro's setup time. The header
-unit (`tx_header`) misses setup at the slow corner by 53.2 ps on a path from
+One unit misses, and the known issues list it. The header unit
+(`tx_header`) misses setup at the slow corner by 53.2 ps on a path from
 the frame control's build command straight to the first header word for the
 block unit, which its budget gives 619 ps, and hold at the fast corner by
 2.3 ps on a configuration input. Its core is used to 4% so that its edge holds
 its pins, and the path crosses it in a chain of buffers.
+
+The pool's read path runs from the fetch's read request across the cell store
+to the address and enable pins of its eight RAM macros. The fetch drives the
+request from its registers alone, so its boundary lies at 1,378 ps and the
+cell store has the rest of the cycle for the path. The worst setup path of the
+cell store is the session lists' busy flags, which pass straight through it
+to the transmit status.
 
 `make gate` runs one top-level test on the full synthesized netlist of
 `make synth` with the ASAP7 cell models and our macro models, starting from
