@@ -20,6 +20,7 @@ rtl/feed/gft_feed_parse.sv
 rtl/feed/gft_feed_decide_queue.sv
 rtl/feed/gft_feed_decide_timers.sv
 rtl/feed/gft_feed_decide_pipe.sv
+rtl/feed/gft_feed_decide_events.sv
 rtl/feed/gft_feed_decide.sv
 rtl/feed/gft_feed_store_list.sv
 rtl/feed/gft_feed_store_count.sv

@@ -131,8 +131,8 @@ it. ``test_store_reserve`` leaves 12 cells free, sends a packet above
 that stores a packet above ``expected`` (``test_front_and_held_chains``), and
 ``test_store_reserve`` also fails on it when run alone.
 
-F26 turns the round-robin over the feeds in ``gft_feed_decide`` from upward
-(the feed after the last one served first) to downward. Both orders serve
+F26 turns the round-robin over the feeds in ``gft_feed_decide_events`` from
+upward (the feed after the last one served first) to downward. Both orders serve
 every waiting feed within eight picks, so no test noticed, but the order of
 decisions between feeds changes at the unit's ports. The decision unit's
 description now states the upward order. ``test_feed_round_robin`` holds a
@@ -199,7 +199,7 @@ makes the same fault there.
      - The reader's ``store_out_valid``, which now also falls during a drop,
        loses the ``!`` of ``!buffer_empty``.
    * - F07
-     - ``gft_feed_decide.sv``
+     - ``gft_feed_decide_events.sv``
      - ``verdict_to_pipe`` takes the good verdict from the line's route
        record, and its ``!=`` against a data packet becomes ``==``.
    * - F39

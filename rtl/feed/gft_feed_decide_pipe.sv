@@ -20,7 +20,7 @@ module gft_feed_decide_pipe
     // Stage and table view for stage 0 and the readback
     output logic         [      GFT_FEED_FEEDS-1:0] feed_busy_early,
     output logic         [      GFT_FEED_FEEDS-1:0] feed_busy,
-    output decide_feed_t [      GFT_FEED_FEEDS-1:0] feed_table,
+    output decide_view_t [      GFT_FEED_FEEDS-1:0] feed_view,
     output logic         [  DECIDE_OUT_LEVEL_W-1:0] out_reserved,
     output logic         [DECIDE_CHAIN_LEVEL_W-1:0] chain_reserved,
     output logic                                    timer_in_pipe,
@@ -63,6 +63,7 @@ module gft_feed_decide_pipe
 );
 
   // Stage registers
+  decide_feed_t    [GFT_FEED_FEEDS-1:0] feed_table;
   decide_event_t                        s1_event_q;
   decide_event_t                        s2_event_q;
   decide_feed_t                         s2_state_q;
@@ -782,6 +783,22 @@ module gft_feed_decide_pipe
     end else if (s3_event_q.valid) begin
       feed_table[s3_event_q.feed] <= next_state;
     end
+  end
+
+  // Entry fields read by stage 0 and the readback
+  for (genvar feed = 0; feed < GFT_FEED_FEEDS; feed++) begin : g_view
+    assign feed_view[feed].enabled       = feed_table[feed].enabled;
+    assign feed_view[feed].ended         = feed_table[feed].ended;
+    assign feed_view[feed].learning      = feed_table[feed].learning;
+    assign feed_view[feed].end_due       = feed_table[feed].end_due;
+    assign feed_view[feed].in_flight     = feed_table[feed].in_flight;
+    assign feed_view[feed].front_valid   = feed_table[feed].front.valid;
+    assign feed_view[feed].held_valid    = feed_table[feed].held.valid;
+    assign feed_view[feed].standby_valid = feed_table[feed].standby.valid;
+    assign feed_view[feed].gap           = feed_table[feed].gap;
+    assign feed_view[feed].tries         = feed_table[feed].tries;
+    assign feed_view[feed].expected      = feed_table[feed].expected;
+    assign feed_view[feed].gap_end       = feed_table[feed].gap_end;
   end
 
 endmodule

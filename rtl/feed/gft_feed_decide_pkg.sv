@@ -85,6 +85,22 @@ package gft_feed_decide_pkg;
     logic [GFT_FEED_SEQ_W-1:0]   claim_end;
   } decide_feed_t;
 
+  // What stage 0 and the readback see of a feed table entry
+  typedef struct packed {
+    logic                        enabled;
+    logic                        ended;
+    logic                        learning;
+    logic                        end_due;
+    logic                        in_flight;
+    logic                        front_valid;
+    logic                        held_valid;
+    logic                        standby_valid;
+    gft_feed_gap_e               gap;
+    logic [GFT_FEED_TRIES_W-1:0] tries;
+    logic [GFT_FEED_SEQ_W-1:0]   expected;
+    logic [GFT_FEED_SEQ_W-1:0]   gap_end;
+  } decide_view_t;
+
   // Compares of stage 2, named as the relation they hold
   typedef struct packed {
     logic end_le_expected;

@@ -10,12 +10,15 @@ and recovery" sections and writes the entry back. Results leave as route
 answers, cell requests, chain operations, output commands, retransmission
 requests and event pulses.
 
-The unit is split into the top level (pending events, line queues, stage 0,
-cell answers, host commands, output registers), the pipeline and feed table
-(``gft_feed_decide_pipe``), the microsecond tick and gap timers
-(``gft_feed_decide_timers``) and a small multi-push queue
-(``gft_feed_decide_queue``) used for output commands and chain operations.
-Its types are in ``gft_feed_decide_pkg``.
+The top level ``gft_feed_decide`` only connects three parts, each small
+enough to be laid out alone. ``gft_feed_decide_events`` holds the pending
+events, the line queues, stage 0, the cell answers, the host commands, the
+output and chain queues and the output registers. ``gft_feed_decide_pipe``
+holds stages 1 to 3 and the feed table, of which it shows stage 0 and the
+readback only the flags, ``tries``, ``expected`` and ``gap_end`` of each feed.
+``gft_feed_decide_timers`` holds the microsecond tick and the gap timers. Both
+queues are a small multi-push queue (``gft_feed_decide_queue``). The types
+are in ``gft_feed_decide_pkg``.
 
 Pipeline
 ~~~~~~~~

@@ -247,12 +247,12 @@ async def test_end_refusal_marks(dut):
     assert await bench.send(0, Packet(5, 15, 2)) == DROP
     bench.store.refuse = None
     await bench.settle(20)
-    assert (read(bench.dut.u_decide.lost_pending_q) >> 5) & 1, "the refusal left no mark"
+    assert (read(bench.dut.u_decide.u_events.lost_pending_q) >> 5) & 1, "the refusal left no mark"
     assert await bench.send(1, Packet(5, 10, 0xFFFF, kind=END)) == DROP
     await bench.settle(20)
     state = bench.state(5)
     assert (state["gap"], state["expected"], state["gap_end"]) == (GAP_WAIT, 10, 10), f"{state}"
-    assert (read(bench.dut.u_decide.lost_pending_q) >> 5) & 1, "the mark is gone before the end's gap"
+    assert (read(bench.dut.u_decide.u_events.lost_pending_q) >> 5) & 1, "the mark is gone before the end's gap"
     bench.output.ready_chance = 1.0
     bench.output.block_cut = False
     await bench.settle(200)
@@ -260,7 +260,7 @@ async def test_end_refusal_marks(dut):
     assert bench.strategy.ends[5] == [10]
     assert bench.counts["decide_gap_lost"] == 1
     assert bench.state(5)["gap"] == GAP_NONE
-    assert not (read(bench.dut.u_decide.lost_pending_q) >> 5) & 1
+    assert not (read(bench.dut.u_decide.u_events.lost_pending_q) >> 5) & 1
     bench.check_store_empty()
 
 
