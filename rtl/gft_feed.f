@@ -21,10 +21,13 @@ rtl/feed/gft_feed_decide_queue.sv
 rtl/feed/gft_feed_decide_timers.sv
 rtl/feed/gft_feed_decide_pipe.sv
 rtl/feed/gft_feed_decide.sv
+rtl/feed/gft_feed_store_list_control.sv
+rtl/feed/gft_feed_store_list_bank.sv
 rtl/feed/gft_feed_store_list.sv
 rtl/feed/gft_feed_store_count.sv
 rtl/feed/gft_feed_store_writer.sv
 rtl/feed/gft_feed_store_reader.sv
+rtl/feed/gft_feed_store_ram.sv
 rtl/feed/gft_feed_store.sv
 rtl/feed/gft_feed_out_source.sv
 rtl/feed/gft_feed_out_fifo.sv

@@ -31,11 +31,11 @@ cover: smtbmc yices
 [script]
 # The whole set of properties is too slow for one solver run, so each bounded
 # task checks one group of them.
-free_list_group: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=1 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store.sv gft_feed_store_formal.sv
-owners_group: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=2 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store.sv gft_feed_store_formal.sv
-counts_group: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=3 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store.sv gft_feed_store_formal.sv
-reader_group: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=4 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store.sv gft_feed_store_formal.sv
-cover: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=0 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store.sv gft_feed_store_formal.sv
+free_list_group: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=1 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list_control.sv gft_feed_store_list_bank.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store_ram.sv gft_feed_store.sv gft_feed_store_formal.sv
+owners_group: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=2 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list_control.sv gft_feed_store_list_bank.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store_ram.sv gft_feed_store.sv gft_feed_store_formal.sv
+counts_group: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=3 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list_control.sv gft_feed_store_list_bank.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store_ram.sv gft_feed_store.sv gft_feed_store_formal.sv
+reader_group: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=4 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list_control.sv gft_feed_store_list_bank.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store_ram.sv gft_feed_store.sv gft_feed_store_formal.sv
+cover: read_slang --blackboxed-module fakeram7_256x256 -G CELLS=8 -G FEEDS=2 -G PROPERTIES=0 --top gft_feed_store_formal gft_feed_pkg.sv gft_fifo.sv gft_ram_sp.sv gft_ram_1r1w.sv fakeram7_256x256.sv gft_feed_store_list_control.sv gft_feed_store_list_bank.sv gft_feed_store_list.sv gft_feed_store_count.sv gft_feed_store_writer.sv gft_feed_store_reader.sv gft_feed_store_ram.sv gft_feed_store.sv gft_feed_store_formal.sv
 hierarchy -top gft_feed_store_formal
 proc
 flatten
@@ -59,9 +59,12 @@ opt_clean
 ../../rtl/common/gft_ram_sp.sv
 ../../rtl/common/gft_ram_1r1w.sv
 ../../rtl/common/models/fakeram7_256x256.sv
+../../rtl/feed/gft_feed_store_list_control.sv
+../../rtl/feed/gft_feed_store_list_bank.sv
 ../../rtl/feed/gft_feed_store_list.sv
 ../../rtl/feed/gft_feed_store_count.sv
 ../../rtl/feed/gft_feed_store_writer.sv
 ../../rtl/feed/gft_feed_store_reader.sv
+../../rtl/feed/gft_feed_store_ram.sv
 ../../rtl/feed/gft_feed_store.sv
 gft_feed_store_formal.sv

@@ -151,15 +151,16 @@ module gft_feed_store_formal
   cell_t [  LINES-1:0] pop_cell;
 
   assign init_done  = u_store.u_list.init_done;
-  assign sweep_cell = u_store.u_list.sweep_cell;
-  assign list_head  = u_store.u_list.head;
-  assign list_tail  = u_store.u_list.tail;
-  assign free_count = u_store.u_list.free_count;
+  assign sweep_cell = u_store.u_list.u_control.sweep_cell;
+  assign list_head  = u_store.u_list.u_control.head;
+  assign list_tail  = u_store.u_list.u_control.tail;
+  assign free_count = u_store.u_list.u_control.free_count;
   assign pop        = u_store.writer_pop;
   assign pop_cell   = u_store.pop_cell;
 
+  // The links sit in four banks of CELLS / 4 cells
   for (genvar c = 0; c < CELLS; c++) begin : g_link
-    assign link[c] = u_store.u_list.link[c];
+    assign link[c] = u_store.u_list.g_bank[c/(CELLS/4)].u_bank.link[c%(CELLS/4)];
   end
 
   // Writers

@@ -1,7 +1,8 @@
 // Packet store of the feed handler: 128-byte cells in one single-port RAM of
 // 256-bit words, shared by the two line writers and the chain reader in
-// fixed slots of four cycles. Links and the free list are in
-// gft_feed_store_list, grants and per-feed counts in gft_feed_store_count.
+// fixed slots of four cycles. The data RAM, its slots and the descriptors are
+// in gft_feed_store_ram, links and the free list in gft_feed_store_list, and
+// grants and per-feed counts in gft_feed_store_count.
 module gft_feed_store
   import gft_feed_pkg::*;
 #(
@@ -34,15 +35,8 @@ module gft_feed_store
 
   localparam int unsigned CELL_W = $clog2(CELLS);
   localparam int unsigned ADDR_W = CELL_W + 2;
-  localparam int unsigned RAM_DEPTH = CELLS * GFT_FEED_CELL_BYTES * 8 / GFT_FEED_RAM_W;
   localparam int unsigned COUNT_W = GFT_FEED_COUNT_CELLS_W;
-
-  typedef enum logic [1:0] {
-    SLOT_A,
-    SLOT_B,
-    SLOT_READ,
-    SLOT_SPARE
-  } slot_e;
+  localparam int unsigned LINK_BANKS = 4;
 
   // Free list and links
   logic                                             init_done;
@@ -58,12 +52,13 @@ module gft_feed_store
   gft_feed_chain_t                                  read_free;
   gft_feed_chain_t [GFT_FEED_LINES-1:0]             writer_free;
   logic            [        CELL_W-1:0]             walk_cell;
-  logic            [        CELL_W-1:0]             walk_next;
+  logic            [    LINK_BANKS-1:0][CELL_W-1:0] walk_link;
 
   assign store_all_init_done = init_done;
 
   gft_feed_store_list #(
-      .CELLS(CELLS)
+      .CELLS(CELLS),
+      .BANKS(LINK_BANKS)
   ) u_list (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -78,7 +73,7 @@ module gft_feed_store
       .read_free       (read_free),
       .writer_free     (writer_free),
       .read_cell       (walk_cell),
-      .read_next       (walk_next)
+      .read_next       (walk_link)
   );
 
   // Grants and counts
@@ -171,7 +166,8 @@ module gft_feed_store
   logic [GFT_FEED_LEN_W-1:0] descriptor_read_length;
 
   gft_feed_store_reader #(
-      .CELLS(CELLS)
+      .CELLS(CELLS),
+      .BANKS(LINK_BANKS)
   ) u_reader (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -183,7 +179,7 @@ module gft_feed_store
       .out_store_ready     (out_store_ready),
       .out_store_drop      (out_store_drop),
       .walk_cell           (walk_cell),
-      .walk_next           (walk_next),
+      .walk_link           (walk_link),
       .descriptor_read     (descriptor_read),
       .descriptor_cell     (descriptor_read_cell),
       .descriptor_length   (descriptor_read_length),
@@ -194,111 +190,28 @@ module gft_feed_store
       .read_free           (read_free)
   );
 
-  // RAM slots. Each slot has its own first claimant and lends itself in a
-  // fixed order when that one has nothing to do. The spare slot goes first to
-  // a writer with two words waiting, so a short packet end never backs up.
-  slot_e slot;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot <= SLOT_A;
-    end else begin
-      slot <= slot_e'(slot + 1'b1);
-    end
-  end
-
-  always_comb begin
-    writer_grant = '0;
-    reader_grant = 1'b0;
-    unique case (slot)
-      SLOT_A: begin
-        if (writer_request[0]) writer_grant[0] = 1'b1;
-        else if (reader_request) reader_grant = 1'b1;
-        else writer_grant[1] = writer_request[1];
-      end
-      SLOT_B: begin
-        if (writer_request[1]) writer_grant[1] = 1'b1;
-        else if (reader_request) reader_grant = 1'b1;
-        else writer_grant[0] = writer_request[0];
-      end
-      SLOT_READ: begin
-        if (reader_request) reader_grant = 1'b1;
-        else if (writer_request[0]) writer_grant[0] = 1'b1;
-        else writer_grant[1] = writer_request[1];
-      end
-      default: begin
-        if (writer_urgent[0]) writer_grant[0] = 1'b1;
-        else if (writer_urgent[1]) writer_grant[1] = 1'b1;
-        else if (reader_request) reader_grant = 1'b1;
-        else if (writer_request[0]) writer_grant[0] = 1'b1;
-        else writer_grant[1] = writer_request[1];
-      end
-    endcase
-  end
-
-  // Data RAM
-  logic                      ram_enable;
-  logic                      ram_write_enable;
-  logic [        ADDR_W-1:0] ram_addr;
-  logic [GFT_FEED_RAM_W-1:0] ram_write_data;
-
-  always_comb begin
-    ram_enable = reader_grant;
-    ram_write_enable = 1'b0;
-    ram_addr = reader_addr;
-    ram_write_data = writer_data[0];
-    for (int line = 0; line < GFT_FEED_LINES; line++) begin
-      if (writer_grant[line]) begin
-        ram_enable = writer_write[line];
-        ram_write_enable = 1'b1;
-        ram_addr = writer_addr[line];
-        ram_write_data = writer_data[line];
-      end
-    end
-  end
-
-  gft_ram_sp #(
-      .WIDTH(GFT_FEED_RAM_W),
-      .DEPTH(RAM_DEPTH)
-  ) u_data (
-      .clk  (clk),
-      .en   (ram_enable),
-      .we   (ram_write_enable),
-      .addr (ram_addr),
-      .wdata(ram_write_data),
-      .rdata(ram_read_data)
-  );
-
-  // Descriptors, written with a packet's last RAM word, so by one writer at a
-  // time
-  logic                      descriptor_write_any;
-  logic [        CELL_W-1:0] descriptor_cell;
-  logic [GFT_FEED_LEN_W-1:0] descriptor_length;
-
-  always_comb begin
-    descriptor_write_any = 1'b0;
-    descriptor_cell = descriptor_write_cell[0];
-    descriptor_length = descriptor_write_length[0];
-    for (int line = 0; line < GFT_FEED_LINES; line++) begin
-      if (descriptor_write[line]) begin
-        descriptor_write_any = 1'b1;
-        descriptor_cell = descriptor_write_cell[line];
-        descriptor_length = descriptor_write_length[line];
-      end
-    end
-  end
-
-  gft_ram_1r1w #(
-      .WIDTH(GFT_FEED_LEN_W),
-      .DEPTH(CELLS)
-  ) u_descriptors (
-      .clk    (clk),
-      .rd_en  (descriptor_read),
-      .rd_addr(descriptor_read_cell),
-      .rd_data(descriptor_read_length),
-      .wr_en  (descriptor_write_any),
-      .wr_addr(descriptor_cell),
-      .wr_data(descriptor_length)
+  // Data RAM and descriptors
+  gft_feed_store_ram #(
+      .CELLS(CELLS)
+  ) u_ram (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .writer_request         (writer_request),
+      .writer_urgent          (writer_urgent),
+      .writer_grant           (writer_grant),
+      .writer_write           (writer_write),
+      .writer_addr            (writer_addr),
+      .writer_data            (writer_data),
+      .reader_request         (reader_request),
+      .reader_grant           (reader_grant),
+      .reader_addr            (reader_addr),
+      .read_data              (ram_read_data),
+      .descriptor_write       (descriptor_write),
+      .descriptor_write_cell  (descriptor_write_cell),
+      .descriptor_write_length(descriptor_write_length),
+      .descriptor_read        (descriptor_read),
+      .descriptor_read_cell   (descriptor_read_cell),
+      .descriptor_read_length (descriptor_read_length)
   );
 
 endmodule

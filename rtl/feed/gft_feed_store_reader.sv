@@ -8,6 +8,7 @@ module gft_feed_store_reader
   import gft_feed_pkg::*;
 #(
     parameter  int unsigned CELLS  = GFT_FEED_CELLS,
+    parameter  int unsigned BANKS  = 4,
     localparam int unsigned CELL_W = $clog2(CELLS),
     localparam int unsigned ADDR_W = CELL_W + 2
 ) (
@@ -22,8 +23,9 @@ module gft_feed_store_reader
     input  logic           out_store_ready,
     input  logic           out_store_drop,
 
-    output logic [CELL_W-1:0] walk_cell,
-    input  logic [CELL_W-1:0] walk_next,
+    // The link of walk_cell, one answer per bank of the list
+    output logic [CELL_W-1:0]             walk_cell,
+    input  logic [ BANKS-1:0][CELL_W-1:0] walk_link,
 
     output logic                      descriptor_read,
     output logic [        CELL_W-1:0] descriptor_cell,
@@ -83,9 +85,18 @@ module gft_feed_store_reader
   logic                             issue_chain_end;
   logic        [GFT_FEED_LEN_W-1:0] length_less_one;
 
+  logic        [        CELL_W-1:0] walk_next;
+
   // Drop of a stopped chain
   logic                             drop_q;
   logic                             drop_end;
+
+  always_comb begin
+    walk_next = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      walk_next |= walk_link[bank];
+    end
+  end
 
   assign store_out_read_ready = init_done && (walk_state == WALK_IDLE) && !closing_full
       && !drop_q && !out_store_drop;

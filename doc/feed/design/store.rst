@@ -10,12 +10,34 @@ Cell links, the free list and the counts live in flops beside the RAM, and a
 packet's length is kept in a descriptor register file indexed by the packet's
 first cell.
 
-The unit is split into the top level (slots, data RAM, descriptors), the two
-writers (``gft_feed_store_writer``), the reader (``gft_feed_store_reader``),
-the links and free list (``gft_feed_store_list``) and the grant and count
-logic (``gft_feed_store_count``). The parameter ``CELLS`` (default 512) sets the
-number of cells for proofs and small tests, and every internal width follows
-from it. The ports keep the package widths.
+The unit is split into parts that ``gft_feed_store`` only connects, so that
+each can be laid out alone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Module
+     - Contents
+   * - ``gft_feed_store_ram``
+     - RAM slots, the data RAM and the descriptors
+   * - ``gft_feed_store_writer``
+     - one line's writer, two instances (``LINE`` 0 and 1)
+   * - ``gft_feed_store_reader``
+     - the chain reader
+   * - ``gft_feed_store_count``
+     - grants and counts
+   * - ``gft_feed_store_list``
+     - links and free list, which again only connects the two parts below
+   * - ``gft_feed_store_list_control``
+     - the free list's head, tail and count, the sweep, the joins and the pops
+   * - ``gft_feed_store_list_bank``
+     - the link flops of a quarter of the cells, four instances (``BANK`` 0
+       to 3)
+
+The parameter ``CELLS`` (default 512) sets the number of cells for proofs and
+small tests, and every internal width follows from it. The ports keep the
+package widths.
 
 RAM slots
 ~~~~~~~~~
@@ -128,9 +150,19 @@ of the same cycle empty the list, the first joining chain's head becomes the
 new head. The link of the last free cell is never used, because the count
 runs out first.
 
+The links are kept in four banks of 128 cells, by the upper two bits of the
+cell number. Each bank decodes every write port for its own cells, and has
+three read ports: the list head, the cell after it and the reader's cell. A
+bank answers zero for a cell of another bank, so the list control ORs the
+four answers for the head and the next cell, and the reader ORs those for its
+walk. The write ports are, from lowest to highest precedence, writer A's and
+writer B's links, LINK, the links between joining chains in list order, and
+the link of the old list tail.
+
 Both writers taking a cell in one cycle read two links in a row (the head's
 link and the link after it). This is the longest path through the link
-flops, two 512-to-1 multiplexers of 9 bits.
+flops: two reads of 128-to-1 multiplexers of 9 bits in the banks, each
+followed by the OR of the four banks in the list control.
 
 Reader
 ~~~~~~
