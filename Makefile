@@ -109,6 +109,12 @@ gate:
 	printf '%s\n' $(ASAP7_CELL_MODELS) $(MACRO_MODELS) $(abspath $(BUILD)/synth/$(TOP).v) > build/gate/netlist.f
 	SIM_COMMAND='$(GATE_SIM_COMMAND)' $(PYTHON) dv/run_tests.py --build $(BUILD)/gate --timeout 7200 dv/gate
 
+gate-feed:
+	@test -f $(BUILD)/feed/synth/$(FEED_TOP).v || { echo "no netlist $(BUILD)/feed/synth/$(FEED_TOP).v, run make synth-feed"; exit 1; }
+	mkdir -p build/gate-feed
+	printf '%s\n' $(ASAP7_CELL_MODELS) $(MACRO_MODELS) $(abspath $(BUILD)/feed/synth/$(FEED_TOP).v) > build/gate-feed/netlist.f
+	SIM_COMMAND='$(GATE_SIM_COMMAND)' $(PYTHON) dv/run_tests.py --build $(BUILD)/gate-feed --timeout 7200 dv/feed/gate
+
 model:
 	bash model/run_models.sh $(BUILD)/model
 

@@ -436,6 +436,22 @@ on the gap timers.
        answer with a bad FCS come after the marker or while the feed is
        disabled. Each comes alone and moves ``DECIDE_DISABLED`` by one and
        no other block counter.
+   * - ``test_gate`` (``dv/feed/gate``)
+     - At 25G alone, on the synthesized netlist of make synth-feed with the
+       cell and macro models, run by make gate-feed from unknown register
+       values. The transmit blocks, slips, ``tvalid`` and ``tready`` outputs,
+       AXI4-Lite handshake outputs and the interrupt must be known at every
+       clock edge from the first one in reset to the end. The feed table is
+       written while the store initializes, each line locks after one slip,
+       and feeds 0 and 1 are enabled at 1. Four packets of 9 messages go out
+       on A and 24 cycles later on B. Each message must come once and in
+       order with no cancel, gap marker or request, ``MAC_RX_GOOD`` and
+       ``PARSE_FEED_PACKET`` must read 4 on each line, ``OUT_MESSAGE`` 9,
+       ``FEED_EXPECTED`` the next sequence number and ``STORE_FREE`` 512. It
+       passed on the RTL (the list pointed at ``rtl/gft_feed_sim.f``) and on
+       the 216,801-cell netlist of make synth-feed, where every one of those
+       outputs was unknown before reset, in 1,020 cycles and under
+       3 minutes.
 
 The four stress modules share their end checks. The walk above runs on every
 feed. A jump of a host command is taken only where the stream leaves its own
