@@ -75,10 +75,12 @@ foreach {row_unit port direction bits boundary early} $port_budgets {
 # rst_n is the block's synchronized reset. Before placement it has no buffer tree, so it is not
 # timed. Once the tree is built it is a synchronous input: half the period goes to the block's
 # tree from the synchronizer to this unit, the rest to the unit's own tree and the recovery time.
-if {[info exists ::port_clock_leaves]} {
-  unset_path_exceptions -from [get_ports rst_n]
-  set_input_delay -clock clk -max [expr {$clock_period / 2}] {*}$late_leaf [get_ports rst_n]
-  set_input_delay -clock clk -min 0 {*}$early_leaf [get_ports rst_n]
-} else {
-  set_false_path -from [get_ports rst_n]
+# A unit whose flops have no reset (the store's link banks) has no such port.
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] && [info exists ::port_clock_leaves]} {
+  unset_path_exceptions -from $reset_port
+  set_input_delay -clock clk -max [expr {$clock_period / 2}] {*}$late_leaf $reset_port
+  set_input_delay -clock clk -min 0 {*}$early_leaf $reset_port
+} elseif {[llength $reset_port]} {
+  set_false_path -from $reset_port
 }
