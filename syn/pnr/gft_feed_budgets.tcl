@@ -29,72 +29,72 @@
 #
 # unit port direction bits boundary early
 set port_budgets {
-  gft_feed_decide decide_out_cmd out {171} 816 0
-  gft_feed_decide decide_out_cmd out {165-167 169-170} 944 0
-  gft_feed_decide decide_out_cmd out {0-2} 1169 0
-  gft_feed_decide decide_out_cmd out {3-4} 1259 0
-  gft_feed_decide decide_out_cmd out {5-7} 1342 0
-  gft_feed_decide decide_out_cmd out {8} 1449 0
-  gft_feed_decide decide_out_cmd out {10-11 14-15 20 37-52 101 139 141 143 146 154-155 162} 1553 0
-  gft_feed_decide decide_out_cmd out {9 12-13 16-19 27 53 55 66 77 90 102-138 140 142 144-145 148-153 156-161 163-164 168} 1616 0
-  gft_feed_decide decide_out_cmd out {21-26 28-36 54 56-65 67-76 78-89 91-100 147} 1674 0
-  gft_feed_decide decide_out_flush out {3-6} 504 0
-  gft_feed_decide decide_out_flush out {0-2} 701 0
-  gft_feed_decide decide_parse_route out {2 5} 793 0
-  gft_feed_decide decide_parse_route out {0-1 3-4} 1118 0
+  gft_feed_decide decide_out_cmd out {171} 797 0
+  gft_feed_decide decide_out_cmd out {165-167 169-170} 907 0
+  gft_feed_decide decide_out_cmd out {0-1} 1189 0
+  gft_feed_decide decide_out_cmd out {2-4} 1283 0
+  gft_feed_decide decide_out_cmd out {5 8} 1361 0
+  gft_feed_decide decide_out_cmd out {6-7 123-125 149} 1447 0
+  gft_feed_decide decide_out_cmd out {11 13 15-18 101 108-109 117 121-122 126 133 144} 1511 0
+  gft_feed_decide decide_out_cmd out {9-10 12 14 20 23 26 28 32 34-37 39 50-51 54 57-58 61 63 65-66 73 75 78-84 89-92 94-100 102 104-107 110-116 118-120 127-132 134-143 145-148 150-151 153-164 168} 1575 0
+  gft_feed_decide decide_out_cmd out {21 24-25 27 31 33 38 40-49 52-53 55-56 59-60 62 64 67-72 74 76-77 85-88 93 103 152} 1629 0
+  gft_feed_decide decide_out_cmd out {19 22 29-30} 1679 0
+  gft_feed_decide decide_out_flush out {3-6} 421 0
+  gft_feed_decide decide_out_flush out {0-2} 713 0
+  gft_feed_decide decide_parse_route out {2 5} 840 0
+  gft_feed_decide decide_parse_route out {0-1 3-4} 1144 0
   gft_feed_decide decide_regs_events out {5-20} 1126 0
-  gft_feed_decide decide_regs_state out {19 133 162 276 305 425 568 591 648 700 711 734 854 877-878 1001 1020 1077 1082-1083 1129} 927 0
-  gft_feed_decide decide_regs_state out {9 15 17 29 68 71-72 76-77 81-82 128 132 134-135 139 152 158 160 174 211 214-215 219-220 224-225 228 236 275 277-278 280 282 286 288-290 292-294 298 301 303 315 359 362-363 367-370 372 375-376 414 422-423 431-433 435-438 441 444 446 448 502 505-506 510-513 515 518-519 557 565-567 572-574 581-582 584-585 587 595-596 636 646 649 651 653-654 703 708 715 724 727 730 732 738-739 784 788 791-792 796-798 843-844 851 858 862 865-868 870-871 873 875 922 929-932 934-935 937 939-942 951 986 989-993 995 997 1002 1005 1008-1011 1013-1014 1016 1018 1021 1065 1067 1072-1073 1075 1078 1080 1084-1085 1132-1136 1138 1140} 988 0
-  gft_feed_decide decide_regs_state out {0 2-8 10 12-14 20 28 31 64 66 69 73-74 78-79 83-84 129 136-137 143-147 149-151 153 155-157 163 171-172 207 209-210 212 216-217 221-223 226-227 229-230 234-235 238 271-272 279 291 295-297 299-300 306-307 309 313-314 317 350 354 357-358 360 364-366 371 374 380 415 417-418 420-421 424 429 434 439 442-443 449 493 497 500-501 503 507-509 514 517 523 558 560-564 576 579-580 583 586 589 592-594 597-598 601-603 637-641 644-645 650 652 655-656 664 701-702 704 706-707 709-710 716-717 719 722-723 725-726 728-729 731 735-737 740-742 744-746 779 782-783 785 787 789 793-795 799 807-808 846-847 849-850 852-853 855-856 859-860 863 872 874 923-924 926 936 938 950 953 987-988 994 996 998-999 1003 1006-1007 1012 1015 1017 1027 1066 1069 1074 1079 1081 1130-1131 1137 1141-1142} 1049 0
-  gft_feed_decide decide_regs_state out {1 11 16 18 21-27 30 67 70 75 80 85-86 88-90 130-131 138 140-141 148 154 159 161 164-170 173 208 213 218 231-232 237 273-274 281 283-284 287 302 304 308 310-312 316 351-352 355 361 373 416 419 426-427 430 440 445 447 450-460 494-495 498 504 516 521-522 524 559 569-570 577 588 590 599-600 642-643 647 657-661 663 665-667 705 712-713 720 733 743 780-781 786 790 800-801 803-805 810 845 848 861 864 869 876 879-887 889 927-928 933 943-949 952 1004 1019 1022-1026 1028 1030-1032 1068 1070-1071 1076 1086-1090 1092 1095-1096 1139} 1110 0
-  gft_feed_decide decide_regs_state out {65 87 91-95 233 353 356 377-379 381 496 499 520 575 578 662 718 721 802 806 809 888 925 1029 1091 1093-1094} 1168 0
-  gft_feed_decide decide_regs_state out {35 38-41 43-44 49 51-52 55 58-59 63 107 109 120 125 178 180 182-184 186-190 192-193 201 206 246 250 252 259 263 268 320-322 325-326 330 335 344 349 393 395 397 406 411 464 467-469 473 478 487 491 536 538 549 554 606-608 610-612 615-616 621-622 624-627 629-630 632-635 679 681 692 697 750-751 754-755 759 764 770 773 778 818 822 824 835 840 893 898 902 907 909 916 921 965 967 978 983 1035-1038 1040-1042 1044-1045 1050-1051 1056 1059-1060 1064 1108 1110 1121 1126} 1321 0
-  gft_feed_decide decide_regs_state out {32-34 36-37 42 45-48 50 53-54 56-57 60-62 96-106 108 110-119 121-124 126-127 175-177 179 181 185 191 194-200 202-205 239-245 247-249 251 253-258 260-262 264-267 269-270 318-319 323-324 327-329 331-334 336-343 345-348 382-392 394 396 398-405 407-410 412-413 461-463 465-466 470-472 474-477 479-486 488-490 492 525-535 537 539-548 550-553 555-556 604-605 609 613-614 617-620 623 628 631 668-678 680 682-691 693-696 698-699 747-749 752-753 756-758 760-763 765-769 771-772 774-777 811-817 819-821 823 825-834 836-839 841-842 890-892 894-897 899-901 903-906 908 910-915 917-920 954-964 966 968-977 979-982 984-985 1033-1034 1039 1043 1046-1049 1052-1055 1057-1058 1061-1063 1097-1107 1109 1111-1120 1122-1125 1127-1128} 1372 0
-  gft_feed_decide decide_regs_state out {142 285 428 571 714 857 1000 1143} 1428 0
-  gft_feed_decide decide_request out {87} 800 0
-  gft_feed_decide decide_request out {84-86} 950 0
-  gft_feed_decide decide_request out {0} 1106 0
-  gft_feed_decide decide_request out {4-83} 1316 0
-  gft_feed_decide decide_store_alloc out {0-7} 604 0
-  gft_feed_decide decide_store_alloc out {8-9} 665 0
-  gft_feed_decide decide_store_chain out {0-1 28-32} 590 0
-  gft_feed_decide decide_store_chain out {2-5 19-21 23-27} 697 0
-  gft_feed_decide decide_store_chain out {6-7 10-13 16-18 22} 760 0
-  gft_feed_decide decide_store_chain out {8-9 14-15} 822 0
-  gft_feed_decide out_decide_cmd_ready in {} 953 0
-  gft_feed_decide out_decide_flush_done in {4} 849 0
-  gft_feed_decide out_decide_flush_done in {0-3 5-7} 990 0
-  gft_feed_decide out_decide_resume in {64-67} 826 0
-  gft_feed_decide out_decide_resume in {6-16 18-19} 1287 0
-  gft_feed_decide out_decide_resume in {0-5 17 20-63} 1360 0
-  gft_feed_decide out_decide_status in {0-4 6-7} 635 0
-  gft_feed_decide out_decide_status in {5 8-9} 683 0
-  gft_feed_decide parse_decide_route_req in {197} 1132 0
-  gft_feed_decide parse_decide_route_req in {98} 1166 0
-  gft_feed_decide parse_decide_route_req in {0-93 95-97} 1344 0
-  gft_feed_decide parse_decide_route_req in {99-192 194-196} 1347 0
-  gft_feed_decide parse_decide_verdict in {1} 771 0
-  gft_feed_decide parse_decide_verdict in {3} 794 0
-  gft_feed_decide parse_decide_verdict in {2} 1198 0
-  gft_feed_decide parse_decide_verdict in {0} 1216 0
-  gft_feed_decide regs_decide_cfg in {0-15 49 52} 603 0
-  gft_feed_decide regs_decide_cfg in {48 50-51 53-56} 660 0
-  gft_feed_decide regs_decide_cfg in {57-59} 740 0
-  gft_feed_decide regs_decide_cfg in {60-61} 830 0
-  gft_feed_decide regs_decide_cfg in {62-63 67} 903 0
-  gft_feed_decide regs_decide_cfg in {17 19-20 23 30-33 35-36 38-40 46-47 64-66 178-179 188-189 198-201 210-213 218-221} 1017 0
-  gft_feed_decide regs_decide_cfg in {16 18 21-22 24-29 34 37 41-45 180-187 190-197 202-209 214-217 222-225} 1074 0
-  gft_feed_decide regs_decide_cfg in {68} 1128 0
+  gft_feed_decide decide_regs_state out {8 80 144 151 208 223 287 294 302 351 366 430 437 494 498 509 573 588 652 715 731 795 858 874 938 1001-1002 1017 1081} 945 0
+  gft_feed_decide decide_regs_state out {0-4 12-13 16 24 26 30 65 72 74 83 132 141 143 145-150 155-156 159 167 169 173 207 209-212 215 217 226 232 275 283 286 288-293 307 309-310 312-313 316-317 350 352 355 358 360 363 369 375 426-427 429 431-436 445-446 450 452-453 455-457 493 495-497 499-501 503 506 512 559 570 572 574-579 581 597 637 641 644 646 655 658 660-661 704 707 709 713 716-718 720-722 739 741 745 779 787 789 798 845 847 855-856 859-862 866 870-872 882 884 888 922 932 935-936 941 986 988 998-999 1003-1004 1007-1009 1013-1014 1025 1027 1031 1065-1066 1075 1084 1129 1142} 1007 0
+  gft_feed_decide decide_regs_state out {5-7 10-11 14-15 17-19 25 29 64 66-67 69 75-78 89 93 128-129 131 134-137 139-140 153-154 158 160-162 170 172 213-214 218-220 233 236 271-274 277 284 296 298-299 304-305 311 314 353-354 356-357 361-362 364-365 367-368 381 414 416 418-419 439 441-443 447-448 459-460 504-505 507-508 510-511 518 523-524 557 561-566 568-569 580 582-583 585-586 589-591 596 598 600 602-603 636 638-640 642-643 649-650 662 665-666 700 711 719 723-726 728-729 732-735 740 743 746 780 784 792-793 803 805 808-809 843 849 852 854 863-865 867-869 873 875-877 883 889 923 930 933 937 939-940 946 948 951-952 987 989-990 992-993 995 997 1005-1006 1010-1012 1015-1016 1018-1020 1026 1029 1032 1067 1070 1073 1076 1078-1080 1089-1091 1094-1095 1130 1132-1138 1140-1141} 1068 0
+  gft_feed_decide decide_regs_state out {9 20-23 27-28 31 68 70-71 73 79 81-82 84-88 90-92 94-95 130 133 138 152 157 163-166 168 171 174 216 221-222 224-225 227-231 234-235 237-238 276 278-280 282 295 297 300-301 303 306 308 315 359 370-374 376-380 415 417 420-423 425 440 444 449 451 454 458 502 513-514 517 519-522 558 560 567 584 587 592-593 595 599 601 648 651 653-654 656-657 659 663-664 667 701-703 705-706 708 710 712 727 730 736-738 742 744 781-783 785-786 788 790-791 794 796-797 799-802 804 806-807 810 844 846 848 850-851 878-881 885-887 924-929 931 934 942-945 947 949-950 953 991 994 996 1021-1024 1028 1030 1068-1069 1071-1072 1074 1077 1082-1083 1085-1088 1092-1093 1096 1131 1139} 1129 0
+  gft_feed_decide decide_regs_state out {281 424 438 516 645 647 853} 1169 0
+  gft_feed_decide decide_regs_state out {515 594} 1237 0
+  gft_feed_decide decide_regs_state out {32-63 96-127 175-206 239-270 318-349 382-413 461-492 525-556 604-635 668-699 747-778 811-842 890-921 954-985 1033-1047 1049-1064 1097-1128} 1338 0
+  gft_feed_decide decide_regs_state out {142 285 428 571 714 857 1000 1048 1143} 1402 0
+  gft_feed_decide decide_request out {87} 802 0
+  gft_feed_decide decide_request out {84-86} 922 0
+  gft_feed_decide decide_request out {0} 1119 0
+  gft_feed_decide decide_request out {4-83} 1315 0
+  gft_feed_decide decide_store_alloc out {5-7} 524 0
+  gft_feed_decide decide_store_alloc out {0-4 8} 601 0
+  gft_feed_decide decide_store_alloc out {9} 669 0
+  gft_feed_decide decide_store_chain out {0-1 28-32} 597 0
+  gft_feed_decide decide_store_chain out {2-3 11 15-27} 663 0
+  gft_feed_decide decide_store_chain out {4-6 8 10 12-14} 723 0
+  gft_feed_decide decide_store_chain out {7 9} 771 0
+  gft_feed_decide out_decide_cmd_ready in {} 934 0
+  gft_feed_decide out_decide_flush_done in {0-7} 965 0
+  gft_feed_decide out_decide_resume in {64-67} 922 0
+  gft_feed_decide out_decide_resume in {0-63} 1345 0
+  gft_feed_decide out_decide_status in {0-3 5-6 8-9} 682 0
+  gft_feed_decide out_decide_status in {4 7} 718 0
+  gft_feed_decide parse_decide_route_req in {98 197} 1133 0
+  gft_feed_decide parse_decide_route_req in {0-93 95-97} 1345 0
+  gft_feed_decide parse_decide_route_req in {99-192 194-196} 1346 0
+  gft_feed_decide parse_decide_verdict in {1} 749 0
+  gft_feed_decide parse_decide_verdict in {3} 795 0
+  gft_feed_decide parse_decide_verdict in {2} 1175 0
+  gft_feed_decide parse_decide_verdict in {0} 1197 0
+  gft_feed_decide regs_decide_cfg in {3-9 11-15 48-55} 632 0
+  gft_feed_decide regs_decide_cfg in {0-2 10 56-58} 695 0
+  gft_feed_decide regs_decide_cfg in {59-60} 775 0
+  gft_feed_decide regs_decide_cfg in {61-62} 845 0
+  gft_feed_decide regs_decide_cfg in {63-65 67} 922 0
+  gft_feed_decide regs_decide_cfg in {17-23 25-28 31 33 35-39 42-45 47 66 178-181 190-193 196-201 203-205 214-217} 1030 0
+  gft_feed_decide regs_decide_cfg in {16 24 29-30 32 34 40-41 46 182-187 189 194-195 202 206-213 220-225} 1092 0
+  gft_feed_decide regs_decide_cfg in {68 188 218-219} 1128 0
   gft_feed_decide regs_decide_cfg in {69-177 226-273} 1333 0
-  gft_feed_decide regs_decide_cmd in {64 66-70} 771 0
-  gft_feed_decide regs_decide_cmd in {65} 807 0
-  gft_feed_decide regs_decide_cmd in {0-63} 1363 0
-  gft_feed_decide request_decide_ready in {} 1316 0
-  gft_feed_decide store_decide_alloc in {2-3} 1002 0
-  gft_feed_decide store_decide_alloc in {0-1} 1082 0
-  gft_feed_decide store_decide_init_done in {} 761 0
-  gft_feed_decide store_decide_stored in {24 49} 824 0
-  gft_feed_decide store_decide_stored in {0-22 25-47} 1167 0
+  gft_feed_decide regs_decide_cmd in {66-70} 809 0
+  gft_feed_decide regs_decide_cmd in {64-65} 851 0
+  gft_feed_decide regs_decide_cmd in {0-63} 1357 0
+  gft_feed_decide request_decide_ready in {} 1314 0
+  gft_feed_decide store_decide_alloc in {0-3} 1012 0
+  gft_feed_decide store_decide_init_done in {} 593 0
+  gft_feed_decide store_decide_stored in {24} 773 0
+  gft_feed_decide store_decide_stored in {49} 805 0
+  gft_feed_decide store_decide_stored in {25-47} 1158 0
+  gft_feed_decide store_decide_stored in {0-22} 1164 0
   gft_feed_host host_regs_events out {0} 1151 0
   gft_feed_host host_regs_line_events out {3 21} 1126 0
   gft_feed_host host_rx_tdata out {0-63} 1998 0
@@ -109,178 +109,177 @@ set port_budgets {
   gft_feed_host host_tx_tready out {} 1998 0
   gft_feed_host host_tx_tuser in {} 512 20
   gft_feed_host host_tx_tvalid in {} 512 20
-  gft_feed_host host_tx_valid out {0-1} 899 0
-  gft_feed_host host_tx_word out {0-145} 1674 0
-  gft_feed_host macrx_host_beat in {114-115 118-127 129 155} 552 0
-  gft_feed_host macrx_host_beat in {36-51 73 75 77} 589 0
-  gft_feed_host macrx_host_beat in {108 116-117 128 141 146-153} 616 0
-  gft_feed_host macrx_host_beat in {12-13 15 28-29 31 60-61 63 68-72 74} 657 0
-  gft_feed_host macrx_host_beat in {90-95 106-107 109-112 138-140 142-143 154} 681 0
-  gft_feed_host macrx_host_beat in {4 14 16-20 30 32-35 52 62 64-67 76} 713 0
-  gft_feed_host macrx_host_beat in {82-85 96-99 113 130-133 144-145} 743 0
-  gft_feed_host macrx_host_beat in {5-6 9 21-23 53-55 57} 774 0
-  gft_feed_host macrx_host_beat in {86-88 100-102 134-136} 819 0
-  gft_feed_host macrx_host_beat in {7-8 10-11 24-26 56 58} 847 0
-  gft_feed_host macrx_host_beat in {89 103-105 137} 887 0
-  gft_feed_host macrx_host_beat in {27 59} 904 0
-  gft_feed_host macrx_host_beat in {78-81} 1075 0
-  gft_feed_host macrx_host_beat in {0-3} 1078 0
-  gft_feed_host macrx_host_valid in {1} 555 0
-  gft_feed_host macrx_host_valid in {0} 647 0
-  gft_feed_host parse_host_keep in {1} 764 0
-  gft_feed_host parse_host_keep in {0} 769 0
-  gft_feed_host parse_host_valid in {0} 735 0
-  gft_feed_host parse_host_valid in {1} 738 0
-  gft_feed_host store_host_init_done in {} 761 0
-  gft_feed_host tx_host_ready in {0} 1295 0
-  gft_feed_host tx_host_ready in {1} 1311 0
-  gft_feed_out decide_out_cmd in {171} 816 0
-  gft_feed_out decide_out_cmd in {165-167 169-170} 944 0
-  gft_feed_out decide_out_cmd in {0-2} 1169 0
-  gft_feed_out decide_out_cmd in {3-4} 1259 0
-  gft_feed_out decide_out_cmd in {5-7} 1342 0
-  gft_feed_out decide_out_cmd in {8} 1449 0
-  gft_feed_out decide_out_cmd in {10-11 14-15 20 37-52 101 139 141 143 146 154-155 162} 1553 0
-  gft_feed_out decide_out_cmd in {9 12-13 16-19 27 53 55 66 77 90 102-138 140 142 144-145 148-153 156-161 163-164 168} 1616 0
-  gft_feed_out decide_out_cmd in {21-26 28-36 54 56-65 67-76 78-89 91-100 147} 1674 0
-  gft_feed_out decide_out_flush in {3-6} 504 0
-  gft_feed_out decide_out_flush in {0-2} 701 0
-  gft_feed_out out_decide_cmd_ready out {} 953 0
-  gft_feed_out out_decide_flush_done out {4} 849 0
-  gft_feed_out out_decide_flush_done out {0-3 5-7} 990 0
-  gft_feed_out out_decide_resume out {64-67} 826 0
-  gft_feed_out out_decide_resume out {6-16 18-19} 1287 0
-  gft_feed_out out_decide_resume out {0-5 17 20-63} 1360 0
-  gft_feed_out out_decide_status out {0-4 6-7} 635 0
-  gft_feed_out out_decide_status out {5 8-9} 683 0
+  gft_feed_host host_tx_valid out {0-1} 955 0
+  gft_feed_host host_tx_word out {0-72 141 144} 1649 0
+  gft_feed_host host_tx_word out {73-140 142-143 145} 1698 0
+  gft_feed_host macrx_host_beat in {115 118-120 122-129 152-153 155} 600 0
+  gft_feed_host macrx_host_beat in {36-51 68-75 77} 601 0
+  gft_feed_host macrx_host_beat in {92 94 107-110 114 116-117 121 146-151 154} 661 0
+  gft_feed_host macrx_host_beat in {12-17 28-31 60-64} 669 0
+  gft_feed_host macrx_host_beat in {82 90-91 93 95-97 106 111-113 138-143 145} 720 0
+  gft_feed_host macrx_host_beat in {4 18-19 24 32-35 52 65-67 76} 733 0
+  gft_feed_host macrx_host_beat in {83-84 98-99 102 130-131 144} 785 0
+  gft_feed_host macrx_host_beat in {5-9 20-23 25 53-57} 789 0
+  gft_feed_host macrx_host_beat in {85-89 100-101 103-105 132-135} 847 0
+  gft_feed_host macrx_host_beat in {10-11 26-27 58-59} 871 0
+  gft_feed_host macrx_host_beat in {136-137} 886 0
+  gft_feed_host macrx_host_beat in {0-3} 1082 0
+  gft_feed_host macrx_host_beat in {78-81} 1087 0
+  gft_feed_host macrx_host_valid in {0} 609 0
+  gft_feed_host macrx_host_valid in {1} 621 0
+  gft_feed_host parse_host_keep in {1} 797 0
+  gft_feed_host parse_host_keep in {0} 798 0
+  gft_feed_host parse_host_valid in {1} 770 0
+  gft_feed_host parse_host_valid in {0} 776 0
+  gft_feed_host store_host_init_done in {} 593 0
+  gft_feed_host tx_host_ready in {0} 1375 0
+  gft_feed_host tx_host_ready in {1} 1386 0
+  gft_feed_out decide_out_cmd in {171} 797 0
+  gft_feed_out decide_out_cmd in {165-167 169-170} 907 0
+  gft_feed_out decide_out_cmd in {0-1} 1189 0
+  gft_feed_out decide_out_cmd in {2-4} 1283 0
+  gft_feed_out decide_out_cmd in {5 8} 1361 0
+  gft_feed_out decide_out_cmd in {6-7 123-125 149} 1447 0
+  gft_feed_out decide_out_cmd in {11 13 15-18 101 108-109 117 121-122 126 133 144} 1511 0
+  gft_feed_out decide_out_cmd in {9-10 12 14 20 23 26 28 32 34-37 39 50-51 54 57-58 61 63 65-66 73 75 78-84 89-92 94-100 102 104-107 110-116 118-120 127-132 134-143 145-148 150-151 153-164 168} 1575 0
+  gft_feed_out decide_out_cmd in {21 24-25 27 31 33 38 40-49 52-53 55-56 59-60 62 64 67-72 74 76-77 85-88 93 103 152} 1629 0
+  gft_feed_out decide_out_cmd in {19 22 29-30} 1679 0
+  gft_feed_out decide_out_flush in {3-6} 421 0
+  gft_feed_out decide_out_flush in {0-2} 713 0
+  gft_feed_out out_decide_cmd_ready out {} 934 0
+  gft_feed_out out_decide_flush_done out {0-7} 965 0
+  gft_feed_out out_decide_resume out {64-67} 922 0
+  gft_feed_out out_decide_resume out {0-63} 1345 0
+  gft_feed_out out_decide_status out {0-3 5-6 8-9} 682 0
+  gft_feed_out out_decide_status out {4 7} 718 0
   gft_feed_out out_regs_events out {1-4} 1126 0
   gft_feed_out out_stg_tdata out {0-127} 1998 0
   gft_feed_out out_stg_tkeep out {0-15} 1998 0
   gft_feed_out out_stg_tlast out {} 1998 0
   gft_feed_out out_stg_tuser out {0-71} 1998 0
   gft_feed_out out_stg_tvalid out {} 1998 0
-  gft_feed_out out_store_drop out {} 542 0
-  gft_feed_out out_store_read out {31} 868 0
-  gft_feed_out out_store_read out {19-23 25-27} 1051 0
-  gft_feed_out out_store_read out {24} 1098 0
-  gft_feed_out out_store_read out {0-18 28-29} 1342 0
-  gft_feed_out out_store_read out {30} 1384 0
-  gft_feed_out out_store_ready out {} 804 0
-  gft_feed_out parse_out_valid in {1} 621 0
-  gft_feed_out parse_out_valid in {0} 622 0
-  gft_feed_out parse_out_word in {138} 712 0
-  gft_feed_out parse_out_word in {68} 713 0
-  gft_feed_out parse_out_word in {64 69} 914 0
-  gft_feed_out parse_out_word in {134 139} 919 0
-  gft_feed_out parse_out_word in {70-77 87 90-93 95 97 99 102-105 107-113 115-119 121-122 124-125 131 133 135-137} 1050 0
-  gft_feed_out parse_out_word in {0-12 14-23 25-56 58-61 63 65-67} 1071 0
-  gft_feed_out parse_out_word in {78-86 88-89 94 96 98 100-101 106 114 120 123 126-130 132} 1103 0
-  gft_feed_out parse_out_word in {13 24 57 62} 1105 0
+  gft_feed_out out_store_drop out {} 427 0
+  gft_feed_out out_store_read out {31} 771 0
+  gft_feed_out out_store_read out {19-27} 953 0
+  gft_feed_out out_store_read out {0-18} 1315 0
+  gft_feed_out out_store_read out {28-30} 1388 0
+  gft_feed_out out_store_ready out {} 718 0
+  gft_feed_out parse_out_valid in {0} 606 0
+  gft_feed_out parse_out_valid in {1} 608 0
+  gft_feed_out parse_out_word in {68} 687 0
+  gft_feed_out parse_out_word in {138} 688 0
+  gft_feed_out parse_out_word in {65-67 69} 922 0
+  gft_feed_out parse_out_word in {135-137 139} 923 0
+  gft_feed_out parse_out_word in {1-31 33-59 61-62 64} 1044 0
+  gft_feed_out parse_out_word in {71-134} 1060 0
+  gft_feed_out parse_out_word in {70} 1095 0
+  gft_feed_out parse_out_word in {0 32 60 63} 1096 0
   gft_feed_out stg_out_tready in {} 512 20
-  gft_feed_out store_out_read_ready in {} 1283 0
-  gft_feed_out store_out_valid in {} 910 0
-  gft_feed_out store_out_word in {8-11 24-28 49-50 56-59} 1136 0
-  gft_feed_out store_out_word in {12-13 29 38 44-48 51-54 60 62 68} 1199 0
-  gft_feed_out store_out_word in {0 14-15 17 30-37 39-43 55 61 63} 1262 0
-  gft_feed_out store_out_word in {1-3 5 16 18-19 21 69} 1323 0
-  gft_feed_out store_out_word in {4 7 20} 1403 0
-  gft_feed_out store_out_word in {6 22-23 65-67} 1451 0
-  gft_feed_parse_a decide_parse_route in {2} 793 0
-  gft_feed_parse_a decide_parse_route in {0-1} 1118 0
-  gft_feed_parse_a macrx_parse_beat in {36-51 73 75 77} 589 0
-  gft_feed_parse_a macrx_parse_beat in {12-13 15 28-29 31 60-61 63 68-72 74} 657 0
-  gft_feed_parse_a macrx_parse_beat in {4 14 16-20 30 32-35 52 62 64-67 76} 713 0
-  gft_feed_parse_a macrx_parse_beat in {5-6 9 21-23 53-55 57} 774 0
-  gft_feed_parse_a macrx_parse_beat in {7-8 10-11 24-26 56 58} 847 0
-  gft_feed_parse_a macrx_parse_beat in {27 59} 904 0
-  gft_feed_parse_a macrx_parse_beat in {0-3} 1078 0
-  gft_feed_parse_a macrx_parse_valid in {} 647 0
-  gft_feed_parse_a parse_decide_route_req out {98} 1166 0
-  gft_feed_parse_a parse_decide_route_req out {0-93 95-97} 1344 0
-  gft_feed_parse_a parse_decide_verdict out {1} 771 0
-  gft_feed_parse_a parse_decide_verdict out {0} 1216 0
-  gft_feed_parse_a parse_host_keep out {} 769 0
-  gft_feed_parse_a parse_host_valid out {} 735 0
-  gft_feed_parse_a parse_out_valid out {} 622 0
-  gft_feed_parse_a parse_out_word out {68} 713 0
-  gft_feed_parse_a parse_out_word out {64 69} 914 0
-  gft_feed_parse_a parse_out_word out {0-12 14-23 25-56 58-61 63 65-67} 1071 0
-  gft_feed_parse_a parse_out_word out {13 24 57 62} 1105 0
+  gft_feed_out store_out_read_ready in {} 1303 0
+  gft_feed_out store_out_valid in {} 882 0
+  gft_feed_out store_out_word in {8-12 24-28} 1038 0
+  gft_feed_out store_out_word in {13-14 29-30} 1130 0
+  gft_feed_out store_out_word in {15 31 35-46 48-52 55-63} 1217 0
+  gft_feed_out store_out_word in {0-2 16-17 32-34 47 53-54 68} 1279 0
+  gft_feed_out store_out_word in {3-4 18-20 65-67 69} 1336 0
+  gft_feed_out store_out_word in {5-6 21-22} 1430 0
+  gft_feed_out store_out_word in {7 23} 1492 0
+  gft_feed_parse_a decide_parse_route in {2} 840 0
+  gft_feed_parse_a decide_parse_route in {0-1} 1144 0
+  gft_feed_parse_a macrx_parse_beat in {36-51 68-75 77} 601 0
+  gft_feed_parse_a macrx_parse_beat in {12-17 28-31 60-64} 669 0
+  gft_feed_parse_a macrx_parse_beat in {4 18-19 24 32-35 52 65-67 76} 733 0
+  gft_feed_parse_a macrx_parse_beat in {5-9 20-23 25 53-57} 789 0
+  gft_feed_parse_a macrx_parse_beat in {10-11 26-27 58-59} 871 0
+  gft_feed_parse_a macrx_parse_beat in {0-3} 1082 0
+  gft_feed_parse_a macrx_parse_valid in {} 609 0
+  gft_feed_parse_a parse_decide_route_req out {98} 1133 0
+  gft_feed_parse_a parse_decide_route_req out {0-93 95-97} 1345 0
+  gft_feed_parse_a parse_decide_verdict out {1} 749 0
+  gft_feed_parse_a parse_decide_verdict out {0} 1197 0
+  gft_feed_parse_a parse_host_keep out {} 798 0
+  gft_feed_parse_a parse_host_valid out {} 776 0
+  gft_feed_parse_a parse_out_valid out {} 606 0
+  gft_feed_parse_a parse_out_word out {68} 687 0
+  gft_feed_parse_a parse_out_word out {65-67 69} 922 0
+  gft_feed_parse_a parse_out_word out {1-31 33-59 61-62 64} 1044 0
+  gft_feed_parse_a parse_out_word out {0 32 60 63} 1096 0
   gft_feed_parse_a parse_regs_events out {5-7} 1126 0
-  gft_feed_parse_a parse_regs_events out {4 8} 1268 0
-  gft_feed_parse_a parse_store_valid out {} 630 0
-  gft_feed_parse_a parse_store_word out {69} 623 0
-  gft_feed_parse_a parse_store_word out {68} 864 0
-  gft_feed_parse_a parse_store_word out {65-67} 948 0
-  gft_feed_parse_a parse_store_word out {0-64} 1292 0
-  gft_feed_parse_a regs_parse_cfg in {0-2 4-13 15 49 52} 603 0
-  gft_feed_parse_a regs_parse_cfg in {48 50-51 53-56} 660 0
-  gft_feed_parse_a regs_parse_cfg in {57-59} 740 0
-  gft_feed_parse_a regs_parse_cfg in {60-61} 830 0
-  gft_feed_parse_a regs_parse_cfg in {62-63 67} 903 0
-  gft_feed_parse_a regs_parse_cfg in {17 19-20 23 30-33 35-36 38-40 46-47 64-66 178-179 188-189 198-201 210-213 218-221} 1017 0
-  gft_feed_parse_a regs_parse_cfg in {16 18 21-22 24-29 34 37 41-45 180-187 190-197 202-209 214-217 222-225} 1074 0
-  gft_feed_parse_a regs_parse_cfg in {68} 1128 0
+  gft_feed_parse_a parse_regs_events out {4 8} 1240 0
+  gft_feed_parse_a parse_store_valid out {} 465 0
+  gft_feed_parse_a parse_store_word out {69} 476 0
+  gft_feed_parse_a parse_store_word out {67-68} 885 0
+  gft_feed_parse_a parse_store_word out {65-66} 921 0
+  gft_feed_parse_a parse_store_word out {0-64} 1289 0
+  gft_feed_parse_a regs_parse_cfg in {3-9 11-15 48-55} 632 0
+  gft_feed_parse_a regs_parse_cfg in {0-2 10 56-58} 695 0
+  gft_feed_parse_a regs_parse_cfg in {59-60} 775 0
+  gft_feed_parse_a regs_parse_cfg in {61-62} 845 0
+  gft_feed_parse_a regs_parse_cfg in {63-65 67} 922 0
+  gft_feed_parse_a regs_parse_cfg in {17-23 25-28 31 33 35-39 42-45 47 66 178-181 190-193 196-201 203-205 214-217} 1030 0
+  gft_feed_parse_a regs_parse_cfg in {16 24 29-30 32 34 40-41 46 182-187 189 194-195 202 206-213 220-225} 1092 0
+  gft_feed_parse_a regs_parse_cfg in {68 188 218-219} 1128 0
   gft_feed_parse_a regs_parse_cfg in {69-177 226-273} 1333 0
-  gft_feed_parse_a regs_parse_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 623 0
-  gft_feed_parse_a regs_parse_feed_cfg in {81-86 197-198 210-213 226 245 247-249 256 258-259 263-271 395-398 409 436 449 451-453 634-641 765 767 779 806 819-826 964 975-976 980 991 1006 1008 1108 1144 1149 1176 1193 1197 1279-1282 1378-1379} 960 0
-  gft_feed_parse_a regs_parse_feed_cfg in {12-16 19 22-23 25-28 30-41 44-55 57-64 66-75 77-80 87-92 97-100 111-112 121-124 129-132 153-157 159 161-165 194-196 199-203 207-208 215-225 227-240 242-244 246 251 255 257 260-262 272 274-277 282-285 294-297 302-309 318-321 336 342-345 350-353 379-383 385-386 388-394 399-408 410-421 423 425-434 440-444 446-447 450 454-457 459-462 479-482 499-502 508-510 523-526 551-554 565 567-575 577-580 582 585-597 599-601 603-610 612-619 621-629 631-633 642-643 664-667 672-679 696-699 708 712-715 720-723 728-731 749-757 759 762-763 766 768 770-778 780-784 786-792 794-804 810-817 827-828 833-836 841-844 849-852 857-865 873-876 897-900 905-908 934-944 946-948 950-953 959-963 965-970 972-974 977-979 981-990 992-999 1002-1005 1007 1009-1013 1018-1021 1026-1029 1034-1041 1048-1053 1055 1058-1061 1078-1081 1086-1089 1094-1097 1106-1107 1109 1119-1126 1128 1132-1133 1135-1138 1140-1143 1145-1148 1150-1154 1156-1174 1177-1187 1189-1192 1194-1196 1198 1201-1207 1209-1210 1219-1222 1227-1234 1236-1237 1240 1243-1246 1263-1266 1283-1286 1307-1311 1313-1314 1317-1318 1320-1323 1325-1336 1339-1350 1352 1354-1355 1357-1359 1361-1369 1371-1377 1380-1383 1388-1391 1396-1399 1404-1407 1412-1419 1428-1431 1448-1451 1456-1459} 1021 0
-  gft_feed_parse_a regs_parse_feed_cfg in {9-11 17-18 20-21 24 29 42-43 56 65 76 93-96 101-110 113-117 125-128 133-136 141-144 149-152 158 160 166-173 175 177-180 182-184 204-206 209 214 241 250 252-254 273 278-281 286-293 298-301 310-317 322-325 334-335 337-341 346-349 358-361 366-369 384 387 422 424 435 437-439 445 448 458 463-478 484-498 503-507 511-514 516-517 521 527-538 543-550 564 566 576 581 583-584 598 602 611 620 630 648-651 656-663 668-671 680-684 688-695 700-707 709-711 716-719 724-727 738 758 760-761 764 769 785 793 805 807-809 818 829-832 837-840 845-848 853-856 866-872 877-880 883 893-896 901-904 913-916 921-924 945 949 954-958 971 1000-1001 1014-1017 1022-1025 1030-1033 1042-1047 1054 1056-1057 1062-1065 1068-1069 1074-1077 1082-1085 1090-1093 1098-1105 1127 1129-1131 1134 1139 1155 1175 1188 1199-1200 1208 1211-1218 1223-1226 1235 1238-1239 1241-1242 1247-1250 1255-1258 1267-1274 1287-1289 1291-1294 1304-1306 1312 1315-1316 1319 1324 1337-1338 1353 1356 1360 1370 1384-1387 1392-1395 1400-1403 1408-1411 1420-1427 1432-1435 1444-1447 1452-1455 1460-1467 1476-1479} 1082 0
-  gft_feed_parse_a regs_parse_feed_cfg in {118-120 137-140 145-148 174 176 181 326-333 354-357 362-365 483 515 518-520 522 539-542 644-647 652-655 685-687 732-737 739 881-882 884-892 909-912 917-920 1066-1067 1070-1073 1251-1254 1259-1262 1275-1278 1290 1351 1436-1443 1468-1475} 1138 0
-  gft_feed_parse_b decide_parse_route in {2} 793 0
-  gft_feed_parse_b decide_parse_route in {0-1} 1118 0
-  gft_feed_parse_b macrx_parse_beat in {36-37 40-49 51 77} 552 0
-  gft_feed_parse_b macrx_parse_beat in {30 38-39 50 63 68-75} 616 0
-  gft_feed_parse_b macrx_parse_beat in {12-17 28-29 31-34 60-62 64-65 76} 681 0
-  gft_feed_parse_b macrx_parse_beat in {4-7 18-21 35 52-55 66-67} 743 0
-  gft_feed_parse_b macrx_parse_beat in {8-10 22-24 56-58} 819 0
-  gft_feed_parse_b macrx_parse_beat in {11 25-27 59} 887 0
-  gft_feed_parse_b macrx_parse_beat in {0-3} 1075 0
-  gft_feed_parse_b macrx_parse_valid in {} 555 0
-  gft_feed_parse_b parse_decide_route_req out {98} 1132 0
-  gft_feed_parse_b parse_decide_route_req out {0-93 95-97} 1347 0
-  gft_feed_parse_b parse_decide_verdict out {1} 794 0
-  gft_feed_parse_b parse_decide_verdict out {0} 1198 0
-  gft_feed_parse_b parse_host_keep out {} 764 0
-  gft_feed_parse_b parse_host_valid out {} 738 0
-  gft_feed_parse_b parse_out_valid out {} 621 0
-  gft_feed_parse_b parse_out_word out {68} 712 0
-  gft_feed_parse_b parse_out_word out {64 69} 919 0
-  gft_feed_parse_b parse_out_word out {0-7 17 20-23 25 27 29 32-35 37-43 45-49 51-52 54-55 61 63 65-67} 1050 0
-  gft_feed_parse_b parse_out_word out {8-16 18-19 24 26 28 30-31 36 44 50 53 56-60 62} 1103 0
+  gft_feed_parse_a regs_parse_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 583 0
+  gft_feed_parse_a regs_parse_feed_cfg in {39 101-104 125-128 133-136 216 221-223 225 235-238 242-245 256 258-259 586 777 845-848 857-860 901-908 956-958 960 971-978 982-985 996 999 1230 1326-1328 1330 1345-1348 1352-1355 1368 1413 1415} 955 0
+  gft_feed_parse_a regs_parse_feed_cfg in {10-13 17-18 20 29 31-38 40 46-52 55-61 65-66 71-86 89-100 105-108 117-124 129-132 153-156 161-164 199-204 207-208 210 213 215 217-220 224 226 231-234 239-240 246-251 260-277 290-293 302-305 310-313 338-341 382-389 391-394 399 401-410 416-417 419-423 426-431 433-436 441 443-456 459-462 475-478 495-498 513-514 523-526 543-546 567-574 577-578 580 587-595 601-608 611-615 617-619 621 626 628-630 633 635 638-647 652-655 660-663 680-687 708-711 755 758-759 763 765 771-773 775-776 778-780 786-793 797-806 811 813-814 817 821-823 829-832 849-856 865-868 897-900 937-942 944 946 948-949 961-965 981 987-990 998 1000-1017 1030-1033 1042-1045 1050-1053 1058-1061 1078-1081 1086-1089 1122-1123 1125-1129 1135 1141-1143 1145-1150 1157 1159-1163 1166-1176 1181 1183-1189 1193-1196 1199-1202 1227-1229 1235-1238 1248-1249 1263-1266 1288 1293 1307-1314 1317-1318 1320 1331-1335 1341-1344 1351 1357-1360 1366 1369-1377 1382-1387 1410 1412 1414 1420-1423 1436-1439 1448-1451} 1017 0
+  gft_feed_parse_a regs_parse_feed_cfg in {9 14-16 19 21-28 30 41-45 53-54 62-64 69-70 87-88 109-116 141-144 157-160 165-168 173-176 181-184 194-198 205-206 209 211-212 214 227-230 241 252-255 257 278-289 294-301 306-309 314-321 324-329 342-353 358-361 366-369 379-381 390 395-398 400 411-415 418 424-425 432 437-440 442 457-458 463-467 471-474 479-482 487-494 502 505 507-512 527-534 539-542 551-554 564-566 575-576 579 581-585 596-600 609-610 616 620 622-625 627 631-632 634 636-637 648-651 656-659 664-667 670-679 688-695 703 712-723 728-731 736-739 749-754 756-757 760-762 764 766-770 774 781-785 794-796 807-810 812 815-816 818-820 824-828 833-844 861-864 869-870 872 875 877-880 889-892 913-916 918 920 934-936 943 945 947 950-955 959 966-970 979-980 986 991-995 997 1018-1029 1034-1041 1046-1049 1054-1057 1066-1073 1082-1085 1090-1093 1098-1101 1119-1121 1124 1130-1134 1136-1140 1144 1151-1156 1158 1164-1165 1177-1180 1182 1190-1192 1197-1198 1203-1208 1210 1213-1214 1217-1219 1221 1223-1226 1231-1234 1239-1247 1250-1262 1267-1270 1272-1278 1283-1286 1291-1292 1294 1304-1306 1315-1316 1319 1321-1325 1329 1336-1340 1349-1350 1356 1361-1365 1367 1378-1381 1388-1393 1395 1397-1405 1407-1409 1411 1416-1419 1424-1435 1441-1443 1452-1463 1467-1471} 1078 0
+  gft_feed_parse_a regs_parse_feed_cfg in {67-68 137-140 145-152 169-172 177-180 322-323 330-337 354-357 362-365 468-470 483-486 499-501 503-504 506 515-522 535-538 547-550 668-669 696-702 704-707 724-727 732-735 871 873-874 876 881-888 893-896 909-912 917 919 921-924 1062-1065 1074-1077 1094-1097 1102-1109 1209 1211-1212 1215-1216 1220 1222 1271 1279-1282 1287 1290 1394 1396 1406 1440 1445-1447 1464-1466 1472-1479} 1138 0
+  gft_feed_parse_a regs_parse_feed_cfg in {1289 1444} 1170 0
+  gft_feed_parse_b decide_parse_route in {2} 840 0
+  gft_feed_parse_b decide_parse_route in {0-1} 1144 0
+  gft_feed_parse_b macrx_parse_beat in {37 40-42 44-51 74-75 77} 600 0
+  gft_feed_parse_b macrx_parse_beat in {14 16 29-32 36 38-39 43 68-73 76} 661 0
+  gft_feed_parse_b macrx_parse_beat in {4 12-13 15 17-19 28 33-35 60-65 67} 720 0
+  gft_feed_parse_b macrx_parse_beat in {5-6 20-21 24 52-53 66} 785 0
+  gft_feed_parse_b macrx_parse_beat in {7-11 22-23 25-27 54-57} 847 0
+  gft_feed_parse_b macrx_parse_beat in {58-59} 886 0
+  gft_feed_parse_b macrx_parse_beat in {0-3} 1087 0
+  gft_feed_parse_b macrx_parse_valid in {} 621 0
+  gft_feed_parse_b parse_decide_route_req out {98} 1133 0
+  gft_feed_parse_b parse_decide_route_req out {0-93 95-97} 1346 0
+  gft_feed_parse_b parse_decide_verdict out {1} 795 0
+  gft_feed_parse_b parse_decide_verdict out {0} 1175 0
+  gft_feed_parse_b parse_host_keep out {} 797 0
+  gft_feed_parse_b parse_host_valid out {} 770 0
+  gft_feed_parse_b parse_out_valid out {} 608 0
+  gft_feed_parse_b parse_out_word out {68} 688 0
+  gft_feed_parse_b parse_out_word out {65-67 69} 923 0
+  gft_feed_parse_b parse_out_word out {1-64} 1060 0
+  gft_feed_parse_b parse_out_word out {0} 1095 0
   gft_feed_parse_b parse_regs_events out {5-7} 1126 0
-  gft_feed_parse_b parse_regs_events out {4 8} 1252 0
-  gft_feed_parse_b parse_store_valid out {} 613 0
-  gft_feed_parse_b parse_store_word out {69} 626 0
-  gft_feed_parse_b parse_store_word out {67-68} 883 0
-  gft_feed_parse_b parse_store_word out {65-66} 927 0
-  gft_feed_parse_b parse_store_word out {0-64} 1297 0
-  gft_feed_parse_b regs_parse_cfg in {0-2 4-13 15 49 52} 603 0
-  gft_feed_parse_b regs_parse_cfg in {48 50-51 53-56} 660 0
-  gft_feed_parse_b regs_parse_cfg in {57-59} 740 0
-  gft_feed_parse_b regs_parse_cfg in {60-61} 830 0
-  gft_feed_parse_b regs_parse_cfg in {62-63 67} 903 0
-  gft_feed_parse_b regs_parse_cfg in {17 19-20 23 30-33 35-36 38-40 46-47 64-66 178-179 188-189 198-201 210-213 218-221} 1017 0
-  gft_feed_parse_b regs_parse_cfg in {16 18 21-22 24-29 34 37 41-45 180-187 190-197 202-209 214-217 222-225} 1074 0
-  gft_feed_parse_b regs_parse_cfg in {68} 1128 0
+  gft_feed_parse_b parse_regs_events out {4 8} 1251 0
+  gft_feed_parse_b parse_store_valid out {} 498 0
+  gft_feed_parse_b parse_store_word out {69} 511 0
+  gft_feed_parse_b parse_store_word out {65-68} 913 0
+  gft_feed_parse_b parse_store_word out {0-64} 1290 0
+  gft_feed_parse_b regs_parse_cfg in {3-9 11-15 48-55} 632 0
+  gft_feed_parse_b regs_parse_cfg in {0-2 10 56-58} 695 0
+  gft_feed_parse_b regs_parse_cfg in {59-60} 775 0
+  gft_feed_parse_b regs_parse_cfg in {61-62} 845 0
+  gft_feed_parse_b regs_parse_cfg in {63-65 67} 922 0
+  gft_feed_parse_b regs_parse_cfg in {17-23 25-28 31 33 35-39 42-45 47 66 178-181 190-193 196-201 203-205 214-217} 1030 0
+  gft_feed_parse_b regs_parse_cfg in {16 24 29-30 32 34 40-41 46 182-187 189 194-195 202 206-213 220-225} 1092 0
+  gft_feed_parse_b regs_parse_cfg in {68 188 218-219} 1128 0
   gft_feed_parse_b regs_parse_cfg in {69-177 226-273} 1333 0
-  gft_feed_parse_b regs_parse_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 623 0
-  gft_feed_parse_b regs_parse_feed_cfg in {81-86 197-198 210-213 226 245 247-249 256 258-259 263-271 395-398 409 436 449 451-453 634-641 765 767 779 806 819-826 964 975-976 980 991 1006 1008 1108 1144 1149 1176 1193 1197 1279-1282 1378-1379} 960 0
-  gft_feed_parse_b regs_parse_feed_cfg in {12-16 19 22-23 25-28 30-41 44-55 57-64 66-75 77-80 87-92 97-100 111-112 121-124 129-132 153-157 159 161-165 194-196 199-203 207-208 215-225 227-240 242-244 246 251 255 257 260-262 272 274-277 282-285 294-297 302-309 318-321 336 342-345 350-353 379-383 385-386 388-394 399-408 410-421 423 425-434 440-444 446-447 450 454-457 459-462 479-482 499-502 508-510 523-526 551-554 565 567-575 577-580 582 585-597 599-601 603-610 612-619 621-629 631-633 642-643 664-667 672-679 696-699 708 712-715 720-723 728-731 749-757 759 762-763 766 768 770-778 780-784 786-792 794-804 810-817 827-828 833-836 841-844 849-852 857-865 873-876 897-900 905-908 934-944 946-948 950-953 959-963 965-970 972-974 977-979 981-990 992-999 1002-1005 1007 1009-1013 1018-1021 1026-1029 1034-1041 1048-1053 1055 1058-1061 1078-1081 1086-1089 1094-1097 1106-1107 1109 1119-1126 1128 1132-1133 1135-1138 1140-1143 1145-1148 1150-1154 1156-1174 1177-1187 1189-1192 1194-1196 1198 1201-1207 1209-1210 1219-1222 1227-1234 1236-1237 1240 1243-1246 1263-1266 1283-1286 1307-1311 1313-1314 1317-1318 1320-1323 1325-1336 1339-1350 1352 1354-1355 1357-1359 1361-1369 1371-1377 1380-1383 1388-1391 1396-1399 1404-1407 1412-1419 1428-1431 1448-1451 1456-1459} 1021 0
-  gft_feed_parse_b regs_parse_feed_cfg in {9-11 17-18 20-21 24 29 42-43 56 65 76 93-96 101-110 113-117 125-128 133-136 141-144 149-152 158 160 166-173 175 177-180 182-184 204-206 209 214 241 250 252-254 273 278-281 286-293 298-301 310-317 322-325 334-335 337-341 346-349 358-361 366-369 384 387 422 424 435 437-439 445 448 458 463-478 484-498 503-507 511-514 516-517 521 527-538 543-550 564 566 576 581 583-584 598 602 611 620 630 648-651 656-663 668-671 680-684 688-695 700-707 709-711 716-719 724-727 738 758 760-761 764 769 785 793 805 807-809 818 829-832 837-840 845-848 853-856 866-872 877-880 883 893-896 901-904 913-916 921-924 945 949 954-958 971 1000-1001 1014-1017 1022-1025 1030-1033 1042-1047 1054 1056-1057 1062-1065 1068-1069 1074-1077 1082-1085 1090-1093 1098-1105 1127 1129-1131 1134 1139 1155 1175 1188 1199-1200 1208 1211-1218 1223-1226 1235 1238-1239 1241-1242 1247-1250 1255-1258 1267-1274 1287-1289 1291-1294 1304-1306 1312 1315-1316 1319 1324 1337-1338 1353 1356 1360 1370 1384-1387 1392-1395 1400-1403 1408-1411 1420-1427 1432-1435 1444-1447 1452-1455 1460-1467 1476-1479} 1082 0
-  gft_feed_parse_b regs_parse_feed_cfg in {118-120 137-140 145-148 174 176 181 326-333 354-357 362-365 483 515 518-520 522 539-542 644-647 652-655 685-687 732-737 739 881-882 884-892 909-912 917-920 1066-1067 1070-1073 1251-1254 1259-1262 1275-1278 1290 1351 1436-1443 1468-1475} 1138 0
+  gft_feed_parse_b regs_parse_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 583 0
+  gft_feed_parse_b regs_parse_feed_cfg in {39 101-104 125-128 133-136 216 221-223 225 235-238 242-245 256 258-259 586 777 845-848 857-860 901-908 956-958 960 971-978 982-985 996 999 1230 1326-1328 1330 1345-1348 1352-1355 1368 1413 1415} 955 0
+  gft_feed_parse_b regs_parse_feed_cfg in {10-13 17-18 20 29 31-38 40 46-52 55-61 65-66 71-86 89-100 105-108 117-124 129-132 153-156 161-164 199-204 207-208 210 213 215 217-220 224 226 231-234 239-240 246-251 260-277 290-293 302-305 310-313 338-341 382-389 391-394 399 401-410 416-417 419-423 426-431 433-436 441 443-456 459-462 475-478 495-498 513-514 523-526 543-546 567-574 577-578 580 587-595 601-608 611-615 617-619 621 626 628-630 633 635 638-647 652-655 660-663 680-687 708-711 755 758-759 763 765 771-773 775-776 778-780 786-793 797-806 811 813-814 817 821-823 829-832 849-856 865-868 897-900 937-942 944 946 948-949 961-965 981 987-990 998 1000-1017 1030-1033 1042-1045 1050-1053 1058-1061 1078-1081 1086-1089 1122-1123 1125-1129 1135 1141-1143 1145-1150 1157 1159-1163 1166-1176 1181 1183-1189 1193-1196 1199-1202 1227-1229 1235-1238 1248-1249 1263-1266 1288 1293 1307-1314 1317-1318 1320 1331-1335 1341-1344 1351 1357-1360 1366 1369-1377 1382-1387 1410 1412 1414 1420-1423 1436-1439 1448-1451} 1017 0
+  gft_feed_parse_b regs_parse_feed_cfg in {9 14-16 19 21-28 30 41-45 53-54 62-64 69-70 87-88 109-116 141-144 157-160 165-168 173-176 181-184 194-198 205-206 209 211-212 214 227-230 241 252-255 257 278-289 294-301 306-309 314-321 324-329 342-353 358-361 366-369 379-381 390 395-398 400 411-415 418 424-425 432 437-440 442 457-458 463-467 471-474 479-482 487-494 502 505 507-512 527-534 539-542 551-554 564-566 575-576 579 581-585 596-600 609-610 616 620 622-625 627 631-632 634 636-637 648-651 656-659 664-667 670-679 688-695 703 712-723 728-731 736-739 749-754 756-757 760-762 764 766-770 774 781-785 794-796 807-810 812 815-816 818-820 824-828 833-844 861-864 869-870 872 875 877-880 889-892 913-916 918 920 934-936 943 945 947 950-955 959 966-970 979-980 986 991-995 997 1018-1029 1034-1041 1046-1049 1054-1057 1066-1073 1082-1085 1090-1093 1098-1101 1119-1121 1124 1130-1134 1136-1140 1144 1151-1156 1158 1164-1165 1177-1180 1182 1190-1192 1197-1198 1203-1208 1210 1213-1214 1217-1219 1221 1223-1226 1231-1234 1239-1247 1250-1262 1267-1270 1272-1278 1283-1286 1291-1292 1294 1304-1306 1315-1316 1319 1321-1325 1329 1336-1340 1349-1350 1356 1361-1365 1367 1378-1381 1388-1393 1395 1397-1405 1407-1409 1411 1416-1419 1424-1435 1441-1443 1452-1463 1467-1471} 1078 0
+  gft_feed_parse_b regs_parse_feed_cfg in {67-68 137-140 145-152 169-172 177-180 322-323 330-337 354-357 362-365 468-470 483-486 499-501 503-504 506 515-522 535-538 547-550 668-669 696-702 704-707 724-727 732-735 871 873-874 876 881-888 893-896 909-912 917 919 921-924 1062-1065 1074-1077 1094-1097 1102-1109 1209 1211-1212 1215-1216 1220 1222 1271 1279-1282 1287 1290 1394 1396 1406 1440 1445-1447 1464-1466 1472-1479} 1138 0
+  gft_feed_parse_b regs_parse_feed_cfg in {1289 1444} 1170 0
   gft_feed_regs all_regs_events in {0-20} 1641 0
   gft_feed_regs all_regs_line_events in {9-17 27-35} 1428 0
-  gft_feed_regs all_regs_line_events in {0-8 18-26} 1667 0
+  gft_feed_regs all_regs_line_events in {0-8 18-26} 1666 0
   gft_feed_regs cfg_speed_25g in {} 512 20
-  gft_feed_regs decide_regs_state in {19 133 162 276 305 425 568 591 648 700 711 734 854 877-878 1001 1020 1077 1082-1083 1129} 927 0
-  gft_feed_regs decide_regs_state in {9 15 17 29 68 71-72 76-77 81-82 128 132 134-135 139 152 158 160 174 211 214-215 219-220 224-225 228 236 275 277-278 280 282 286 288-290 292-294 298 301 303 315 359 362-363 367-370 372 375-376 414 422-423 431-433 435-438 441 444 446 448 502 505-506 510-513 515 518-519 557 565-567 572-574 581-582 584-585 587 595-596 636 646 649 651 653-654 703 708 715 724 727 730 732 738-739 784 788 791-792 796-798 843-844 851 858 862 865-868 870-871 873 875 922 929-932 934-935 937 939-942 951 986 989-993 995 997 1002 1005 1008-1011 1013-1014 1016 1018 1021 1065 1067 1072-1073 1075 1078 1080 1084-1085 1132-1136 1138 1140} 988 0
-  gft_feed_regs decide_regs_state in {0 2-8 10 12-14 20 28 31 64 66 69 73-74 78-79 83-84 129 136-137 143-147 149-151 153 155-157 163 171-172 207 209-210 212 216-217 221-223 226-227 229-230 234-235 238 271-272 279 291 295-297 299-300 306-307 309 313-314 317 350 354 357-358 360 364-366 371 374 380 415 417-418 420-421 424 429 434 439 442-443 449 493 497 500-501 503 507-509 514 517 523 558 560-564 576 579-580 583 586 589 592-594 597-598 601-603 637-641 644-645 650 652 655-656 664 701-702 704 706-707 709-710 716-717 719 722-723 725-726 728-729 731 735-737 740-742 744-746 779 782-783 785 787 789 793-795 799 807-808 846-847 849-850 852-853 855-856 859-860 863 872 874 923-924 926 936 938 950 953 987-988 994 996 998-999 1003 1006-1007 1012 1015 1017 1027 1066 1069 1074 1079 1081 1130-1131 1137 1141-1142} 1049 0
-  gft_feed_regs decide_regs_state in {1 11 16 18 21-27 30 67 70 75 80 85-86 88-90 130-131 138 140-141 148 154 159 161 164-170 173 208 213 218 231-232 237 273-274 281 283-284 287 302 304 308 310-312 316 351-352 355 361 373 416 419 426-427 430 440 445 447 450-460 494-495 498 504 516 521-522 524 559 569-570 577 588 590 599-600 642-643 647 657-661 663 665-667 705 712-713 720 733 743 780-781 786 790 800-801 803-805 810 845 848 861 864 869 876 879-887 889 927-928 933 943-949 952 1004 1019 1022-1026 1028 1030-1032 1068 1070-1071 1076 1086-1090 1092 1095-1096 1139} 1110 0
-  gft_feed_regs decide_regs_state in {65 87 91-95 233 353 356 377-379 381 496 499 520 575 578 662 718 721 802 806 809 888 925 1029 1091 1093-1094} 1168 0
-  gft_feed_regs decide_regs_state in {35 38-41 43-44 49 51-52 55 58-59 63 107 109 120 125 178 180 182-184 186-190 192-193 201 206 246 250 252 259 263 268 320-322 325-326 330 335 344 349 393 395 397 406 411 464 467-469 473 478 487 491 536 538 549 554 606-608 610-612 615-616 621-622 624-627 629-630 632-635 679 681 692 697 750-751 754-755 759 764 770 773 778 818 822 824 835 840 893 898 902 907 909 916 921 965 967 978 983 1035-1038 1040-1042 1044-1045 1050-1051 1056 1059-1060 1064 1108 1110 1121 1126} 1321 0
-  gft_feed_regs decide_regs_state in {32-34 36-37 42 45-48 50 53-54 56-57 60-62 96-106 108 110-119 121-124 126-127 175-177 179 181 185 191 194-200 202-205 239-245 247-249 251 253-258 260-262 264-267 269-270 318-319 323-324 327-329 331-334 336-343 345-348 382-392 394 396 398-405 407-410 412-413 461-463 465-466 470-472 474-477 479-486 488-490 492 525-535 537 539-548 550-553 555-556 604-605 609 613-614 617-620 623 628 631 668-678 680 682-691 693-696 698-699 747-749 752-753 756-758 760-763 765-769 771-772 774-777 811-817 819-821 823 825-834 836-839 841-842 890-892 894-897 899-901 903-906 908 910-915 917-920 954-964 966 968-977 979-982 984-985 1033-1034 1039 1043 1046-1049 1052-1055 1057-1058 1061-1063 1097-1107 1109 1111-1120 1122-1125 1127-1128} 1372 0
-  gft_feed_regs decide_regs_state in {142 285 428 571 714 857 1000 1143} 1428 0
+  gft_feed_regs decide_regs_state in {8 80 144 151 208 223 287 294 302 351 366 430 437 494 498 509 573 588 652 715 731 795 858 874 938 1001-1002 1017 1081} 945 0
+  gft_feed_regs decide_regs_state in {0-4 12-13 16 24 26 30 65 72 74 83 132 141 143 145-150 155-156 159 167 169 173 207 209-212 215 217 226 232 275 283 286 288-293 307 309-310 312-313 316-317 350 352 355 358 360 363 369 375 426-427 429 431-436 445-446 450 452-453 455-457 493 495-497 499-501 503 506 512 559 570 572 574-579 581 597 637 641 644 646 655 658 660-661 704 707 709 713 716-718 720-722 739 741 745 779 787 789 798 845 847 855-856 859-862 866 870-872 882 884 888 922 932 935-936 941 986 988 998-999 1003-1004 1007-1009 1013-1014 1025 1027 1031 1065-1066 1075 1084 1129 1142} 1007 0
+  gft_feed_regs decide_regs_state in {5-7 10-11 14-15 17-19 25 29 64 66-67 69 75-78 89 93 128-129 131 134-137 139-140 153-154 158 160-162 170 172 213-214 218-220 233 236 271-274 277 284 296 298-299 304-305 311 314 353-354 356-357 361-362 364-365 367-368 381 414 416 418-419 439 441-443 447-448 459-460 504-505 507-508 510-511 518 523-524 557 561-566 568-569 580 582-583 585-586 589-591 596 598 600 602-603 636 638-640 642-643 649-650 662 665-666 700 711 719 723-726 728-729 732-735 740 743 746 780 784 792-793 803 805 808-809 843 849 852 854 863-865 867-869 873 875-877 883 889 923 930 933 937 939-940 946 948 951-952 987 989-990 992-993 995 997 1005-1006 1010-1012 1015-1016 1018-1020 1026 1029 1032 1067 1070 1073 1076 1078-1080 1089-1091 1094-1095 1130 1132-1138 1140-1141} 1068 0
+  gft_feed_regs decide_regs_state in {9 20-23 27-28 31 68 70-71 73 79 81-82 84-88 90-92 94-95 130 133 138 152 157 163-166 168 171 174 216 221-222 224-225 227-231 234-235 237-238 276 278-280 282 295 297 300-301 303 306 308 315 359 370-374 376-380 415 417 420-423 425 440 444 449 451 454 458 502 513-514 517 519-522 558 560 567 584 587 592-593 595 599 601 648 651 653-654 656-657 659 663-664 667 701-703 705-706 708 710 712 727 730 736-738 742 744 781-783 785-786 788 790-791 794 796-797 799-802 804 806-807 810 844 846 848 850-851 878-881 885-887 924-929 931 934 942-945 947 949-950 953 991 994 996 1021-1024 1028 1030 1068-1069 1071-1072 1074 1077 1082-1083 1085-1088 1092-1093 1096 1131 1139} 1129 0
+  gft_feed_regs decide_regs_state in {281 424 438 516 645 647 853} 1169 0
+  gft_feed_regs decide_regs_state in {515 594} 1237 0
+  gft_feed_regs decide_regs_state in {32-63 96-127 175-206 239-270 318-349 382-413 461-492 525-556 604-635 668-699 747-778 811-842 890-921 954-985 1033-1047 1049-1064 1097-1128} 1338 0
+  gft_feed_regs decide_regs_state in {142 285 428 571 714 857 1000 1048 1143} 1402 0
   gft_feed_regs host_regs_araddr in {0-15} 512 20
   gft_feed_regs host_regs_arvalid in {} 512 20
   gft_feed_regs host_regs_awaddr in {0-15} 512 20
@@ -290,28 +289,31 @@ set port_budgets {
   gft_feed_regs host_regs_wdata in {0-31} 512 20
   gft_feed_regs host_regs_wstrb in {0-3} 512 20
   gft_feed_regs host_regs_wvalid in {} 512 20
-  gft_feed_regs pcsrx_regs_link in {5-6} 649 0
-  gft_feed_regs pcsrx_regs_link in {0-1} 660 0
-  gft_feed_regs pcsrx_regs_link in {2 4} 1132 0
-  gft_feed_regs pcsrx_regs_link in {3} 1191 0
-  gft_feed_regs pcsrx_regs_link in {7-9} 1236 0
-  gft_feed_regs regs_all_cfg out {0-15 49 52} 603 0
-  gft_feed_regs regs_all_cfg out {48 50-51 53-56} 660 0
-  gft_feed_regs regs_all_cfg out {57-59} 740 0
-  gft_feed_regs regs_all_cfg out {60-61} 830 0
-  gft_feed_regs regs_all_cfg out {62-63 67} 903 0
-  gft_feed_regs regs_all_cfg out {17 19-20 23 30-33 35-36 38-40 46-47 64-66 178-179 188-189 198-201 210-213 218-221} 1017 0
-  gft_feed_regs regs_all_cfg out {16 18 21-22 24-29 34 37 41-45 180-187 190-197 202-209 214-217 222-225} 1074 0
-  gft_feed_regs regs_all_cfg out {68} 1128 0
+  gft_feed_regs pcsrx_regs_link in {0} 639 0
+  gft_feed_regs pcsrx_regs_link in {5-6} 661 0
+  gft_feed_regs pcsrx_regs_link in {1} 735 0
+  gft_feed_regs pcsrx_regs_link in {3} 1098 0
+  gft_feed_regs pcsrx_regs_link in {7 9} 1136 0
+  gft_feed_regs pcsrx_regs_link in {2 4} 1199 0
+  gft_feed_regs pcsrx_regs_link in {8} 1274 0
+  gft_feed_regs regs_all_cfg out {3-9 11-15 48-55} 632 0
+  gft_feed_regs regs_all_cfg out {0-2 10 56-58} 695 0
+  gft_feed_regs regs_all_cfg out {59-60} 775 0
+  gft_feed_regs regs_all_cfg out {61-62} 845 0
+  gft_feed_regs regs_all_cfg out {63-65 67} 922 0
+  gft_feed_regs regs_all_cfg out {17-23 25-28 31 33 35-39 42-45 47 66 178-181 190-193 196-201 203-205 214-217} 1030 0
+  gft_feed_regs regs_all_cfg out {16 24 29-30 32 34 40-41 46 182-187 189 194-195 202 206-213 220-225} 1092 0
+  gft_feed_regs regs_all_cfg out {68 188 218-219} 1128 0
   gft_feed_regs regs_all_cfg out {69-177 226-273} 1333 0
-  gft_feed_regs regs_all_feed_cfg out {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 623 0
-  gft_feed_regs regs_all_feed_cfg out {81-86 197-198 210-213 226 245 247-249 256 258-259 263-271 395-398 409 436 449 451-453 634-641 765 767 779 806 819-826 964 975-976 980 991 1006 1008 1108 1144 1149 1176 1193 1197 1279-1282 1378-1379} 960 0
-  gft_feed_regs regs_all_feed_cfg out {12-16 19 22-23 25-28 30-41 44-55 57-64 66-75 77-80 87-92 97-100 111-112 121-124 129-132 153-157 159 161-165 194-196 199-203 207-208 215-225 227-240 242-244 246 251 255 257 260-262 272 274-277 282-285 294-297 302-309 318-321 336 342-345 350-353 379-383 385-386 388-394 399-408 410-421 423 425-434 440-444 446-447 450 454-457 459-462 479-482 499-502 508-510 523-526 551-554 565 567-575 577-580 582 585-597 599-601 603-610 612-619 621-629 631-633 642-643 664-667 672-679 696-699 708 712-715 720-723 728-731 749-757 759 762-763 766 768 770-778 780-784 786-792 794-804 810-817 827-828 833-836 841-844 849-852 857-865 873-876 897-900 905-908 934-944 946-948 950-953 959-963 965-970 972-974 977-979 981-990 992-999 1002-1005 1007 1009-1013 1018-1021 1026-1029 1034-1041 1048-1053 1055 1058-1061 1078-1081 1086-1089 1094-1097 1106-1107 1109 1119-1126 1128 1132-1133 1135-1138 1140-1143 1145-1148 1150-1154 1156-1174 1177-1187 1189-1192 1194-1196 1198 1201-1207 1209-1210 1219-1222 1227-1234 1236-1237 1240 1243-1246 1263-1266 1283-1286 1307-1311 1313-1314 1317-1318 1320-1323 1325-1336 1339-1350 1352 1354-1355 1357-1359 1361-1369 1371-1377 1380-1383 1388-1391 1396-1399 1404-1407 1412-1419 1428-1431 1448-1451 1456-1459} 1021 0
-  gft_feed_regs regs_all_feed_cfg out {9-11 17-18 20-21 24 29 42-43 56 65 76 93-96 101-110 113-117 125-128 133-136 141-144 149-152 158 160 166-173 175 177-180 182-184 204-206 209 214 241 250 252-254 273 278-281 286-293 298-301 310-317 322-325 334-335 337-341 346-349 358-361 366-369 384 387 422 424 435 437-439 445 448 458 463-478 484-498 503-507 511-514 516-517 521 527-538 543-550 564 566 576 581 583-584 598 602 611 620 630 648-651 656-663 668-671 680-684 688-695 700-707 709-711 716-719 724-727 738 758 760-761 764 769 785 793 805 807-809 818 829-832 837-840 845-848 853-856 866-872 877-880 883 893-896 901-904 913-916 921-924 945 949 954-958 971 1000-1001 1014-1017 1022-1025 1030-1033 1042-1047 1054 1056-1057 1062-1065 1068-1069 1074-1077 1082-1085 1090-1093 1098-1105 1127 1129-1131 1134 1139 1155 1175 1188 1199-1200 1208 1211-1218 1223-1226 1235 1238-1239 1241-1242 1247-1250 1255-1258 1267-1274 1287-1289 1291-1294 1304-1306 1312 1315-1316 1319 1324 1337-1338 1353 1356 1360 1370 1384-1387 1392-1395 1400-1403 1408-1411 1420-1427 1432-1435 1444-1447 1452-1455 1460-1467 1476-1479} 1082 0
-  gft_feed_regs regs_all_feed_cfg out {118-120 137-140 145-148 174 176 181 326-333 354-357 362-365 483 515 518-520 522 539-542 644-647 652-655 685-687 732-737 739 881-882 884-892 909-912 917-920 1066-1067 1070-1073 1251-1254 1259-1262 1275-1278 1290 1351 1436-1443 1468-1475} 1138 0
-  gft_feed_regs regs_decide_cmd out {64 66-70} 771 0
-  gft_feed_regs regs_decide_cmd out {65} 807 0
-  gft_feed_regs regs_decide_cmd out {0-63} 1363 0
+  gft_feed_regs regs_all_feed_cfg out {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 583 0
+  gft_feed_regs regs_all_feed_cfg out {39 101-104 125-128 133-136 216 221-223 225 235-238 242-245 256 258-259 586 777 845-848 857-860 901-908 956-958 960 971-978 982-985 996 999 1230 1326-1328 1330 1345-1348 1352-1355 1368 1413 1415} 955 0
+  gft_feed_regs regs_all_feed_cfg out {10-13 17-18 20 29 31-38 40 46-52 55-61 65-66 71-86 89-100 105-108 117-124 129-132 153-156 161-164 199-204 207-208 210 213 215 217-220 224 226 231-234 239-240 246-251 260-277 290-293 302-305 310-313 338-341 382-389 391-394 399 401-410 416-417 419-423 426-431 433-436 441 443-456 459-462 475-478 495-498 513-514 523-526 543-546 567-574 577-578 580 587-595 601-608 611-615 617-619 621 626 628-630 633 635 638-647 652-655 660-663 680-687 708-711 755 758-759 763 765 771-773 775-776 778-780 786-793 797-806 811 813-814 817 821-823 829-832 849-856 865-868 897-900 937-942 944 946 948-949 961-965 981 987-990 998 1000-1017 1030-1033 1042-1045 1050-1053 1058-1061 1078-1081 1086-1089 1122-1123 1125-1129 1135 1141-1143 1145-1150 1157 1159-1163 1166-1176 1181 1183-1189 1193-1196 1199-1202 1227-1229 1235-1238 1248-1249 1263-1266 1288 1293 1307-1314 1317-1318 1320 1331-1335 1341-1344 1351 1357-1360 1366 1369-1377 1382-1387 1410 1412 1414 1420-1423 1436-1439 1448-1451} 1017 0
+  gft_feed_regs regs_all_feed_cfg out {9 14-16 19 21-28 30 41-45 53-54 62-64 69-70 87-88 109-116 141-144 157-160 165-168 173-176 181-184 194-198 205-206 209 211-212 214 227-230 241 252-255 257 278-289 294-301 306-309 314-321 324-329 342-353 358-361 366-369 379-381 390 395-398 400 411-415 418 424-425 432 437-440 442 457-458 463-467 471-474 479-482 487-494 502 505 507-512 527-534 539-542 551-554 564-566 575-576 579 581-585 596-600 609-610 616 620 622-625 627 631-632 634 636-637 648-651 656-659 664-667 670-679 688-695 703 712-723 728-731 736-739 749-754 756-757 760-762 764 766-770 774 781-785 794-796 807-810 812 815-816 818-820 824-828 833-844 861-864 869-870 872 875 877-880 889-892 913-916 918 920 934-936 943 945 947 950-955 959 966-970 979-980 986 991-995 997 1018-1029 1034-1041 1046-1049 1054-1057 1066-1073 1082-1085 1090-1093 1098-1101 1119-1121 1124 1130-1134 1136-1140 1144 1151-1156 1158 1164-1165 1177-1180 1182 1190-1192 1197-1198 1203-1208 1210 1213-1214 1217-1219 1221 1223-1226 1231-1234 1239-1247 1250-1262 1267-1270 1272-1278 1283-1286 1291-1292 1294 1304-1306 1315-1316 1319 1321-1325 1329 1336-1340 1349-1350 1356 1361-1365 1367 1378-1381 1388-1393 1395 1397-1405 1407-1409 1411 1416-1419 1424-1435 1441-1443 1452-1463 1467-1471} 1078 0
+  gft_feed_regs regs_all_feed_cfg out {67-68 137-140 145-152 169-172 177-180 322-323 330-337 354-357 362-365 468-470 483-486 499-501 503-504 506 515-522 535-538 547-550 668-669 696-702 704-707 724-727 732-735 871 873-874 876 881-888 893-896 909-912 917 919 921-924 1062-1065 1074-1077 1094-1097 1102-1109 1209 1211-1212 1215-1216 1220 1222 1271 1279-1282 1287 1290 1394 1396 1406 1440 1445-1447 1464-1466 1472-1479} 1138 0
+  gft_feed_regs regs_all_feed_cfg out {1289 1444} 1170 0
+  gft_feed_regs regs_decide_cmd out {66-70} 809 0
+  gft_feed_regs regs_decide_cmd out {64-65} 851 0
+  gft_feed_regs regs_decide_cmd out {0-63} 1357 0
   gft_feed_regs regs_host_arready out {} 1998 0
   gft_feed_regs regs_host_awready out {} 1998 0
   gft_feed_regs regs_host_bresp out {0-1} 1998 0
@@ -321,178 +323,526 @@ set port_budgets {
   gft_feed_regs regs_host_rresp out {0-1} 1998 0
   gft_feed_regs regs_host_rvalid out {} 1998 0
   gft_feed_regs regs_host_wready out {} 1998 0
-  gft_feed_regs store_regs_feed_cells in {0-1 9-11 19-21 24 29-31 34 39-44 46-54 56-61 64 67 69-72 74 77 79} 1004 0
-  gft_feed_regs store_regs_feed_cells in {4 7-8 14 17-18 25 27-28 35 37-38 45 55 62 65 68 75 78} 1062 0
-  gft_feed_regs store_regs_feed_cells in {2-3 5 12 15-16 22-23 32-33 63 66 73 76} 1129 0
-  gft_feed_regs store_regs_feed_cells in {6 13 26 36} 1184 0
-  gft_feed_regs store_regs_free_cells in {0} 1093 0
-  gft_feed_regs store_regs_free_cells in {1 6} 1199 0
-  gft_feed_regs store_regs_free_cells in {3 5} 1269 0
-  gft_feed_regs store_regs_free_cells in {2 4 7-9} 1320 0
-  gft_feed_regs store_regs_init_done in {} 761 0
-  gft_feed_request decide_request in {87} 800 0
-  gft_feed_request decide_request in {84-86} 950 0
-  gft_feed_request decide_request in {0} 1106 0
-  gft_feed_request decide_request in {4-83} 1316 0
-  gft_feed_request pcsrx_request_link in {5-6} 649 0
-  gft_feed_request pcsrx_request_link in {0-1} 660 0
-  gft_feed_request pcsrx_request_link in {2 4} 1132 0
-  gft_feed_request pcsrx_request_link in {3} 1191 0
-  gft_feed_request pcsrx_request_link in {7-9} 1236 0
-  gft_feed_request regs_request_cfg in {0-2 4-13 15 49 52} 603 0
-  gft_feed_request regs_request_cfg in {48 50-51 53-56} 660 0
-  gft_feed_request regs_request_cfg in {57-59} 740 0
-  gft_feed_request regs_request_cfg in {60-61} 830 0
-  gft_feed_request regs_request_cfg in {62-63 67} 903 0
-  gft_feed_request regs_request_cfg in {17 19-20 23 30-33 35-36 38-40 46-47 64-66 178-179 188-189 198-201 210-213 218-221} 1017 0
-  gft_feed_request regs_request_cfg in {16 18 21-22 24-29 34 37 41-45 180-187 190-197 202-209 214-217 222-225} 1074 0
-  gft_feed_request regs_request_cfg in {68} 1128 0
+  gft_feed_regs store_regs_feed_cells in {1 31 41 43 48 50 58 60 68 70-71 78} 1005 0
+  gft_feed_regs store_regs_feed_cells in {0 3 5-12 18-22 24 28-30 38-40 42 44-47 49 51-57 59 61-67 73 75-76} 1070 0
+  gft_feed_regs store_regs_feed_cells in {2 4 13-17 23 25-27 69 72 74 77 79} 1132 0
+  gft_feed_regs store_regs_feed_cells in {32-37} 1183 0
+  gft_feed_regs store_regs_free_cells in {4-6} 1033 0
+  gft_feed_regs store_regs_free_cells in {1-3 8-9} 1099 0
+  gft_feed_regs store_regs_free_cells in {0 7} 1196 0
+  gft_feed_regs store_regs_init_done in {} 593 0
+  gft_feed_request decide_request in {87} 802 0
+  gft_feed_request decide_request in {84-86} 922 0
+  gft_feed_request decide_request in {0} 1119 0
+  gft_feed_request decide_request in {4-83} 1315 0
+  gft_feed_request pcsrx_request_link in {0} 639 0
+  gft_feed_request pcsrx_request_link in {5-6} 661 0
+  gft_feed_request pcsrx_request_link in {1} 735 0
+  gft_feed_request pcsrx_request_link in {3} 1098 0
+  gft_feed_request pcsrx_request_link in {7 9} 1136 0
+  gft_feed_request pcsrx_request_link in {2 4} 1199 0
+  gft_feed_request pcsrx_request_link in {8} 1274 0
+  gft_feed_request regs_request_cfg in {3-9 11-15 48-55} 632 0
+  gft_feed_request regs_request_cfg in {0-2 10 56-58} 695 0
+  gft_feed_request regs_request_cfg in {59-60} 775 0
+  gft_feed_request regs_request_cfg in {61-62} 845 0
+  gft_feed_request regs_request_cfg in {63-65 67} 922 0
+  gft_feed_request regs_request_cfg in {17-23 25-28 31 33 35-39 42-45 47 66 178-181 190-193 196-201 203-205 214-217} 1030 0
+  gft_feed_request regs_request_cfg in {16 24 29-30 32 34 40-41 46 182-187 189 194-195 202 206-213 220-225} 1092 0
+  gft_feed_request regs_request_cfg in {68 188 218-219} 1128 0
   gft_feed_request regs_request_cfg in {69-177 226-273} 1333 0
-  gft_feed_request regs_request_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 623 0
-  gft_feed_request regs_request_feed_cfg in {81-86 197-198 210-213 226 245 247-249 256 258-259 263-271 395-398 409 436 449 451-453 634-641 765 767 779 806 819-826 964 975-976 980 991 1006 1008 1108 1144 1149 1176 1193 1197 1279-1282 1378-1379} 960 0
-  gft_feed_request regs_request_feed_cfg in {12-16 19 22-23 25-28 30-41 44-55 57-64 66-75 77-80 87-92 97-100 111-112 121-124 129-132 153-157 159 161-165 194-196 199-203 207-208 215-225 227-240 242-244 246 251 255 257 260-262 272 274-277 282-285 294-297 302-309 318-321 336 342-345 350-353 379-383 385-386 388-394 399-408 410-421 423 425-434 440-444 446-447 450 454-457 459-462 479-482 499-502 508-510 523-526 551-554 565 567-575 577-580 582 585-597 599-601 603-610 612-619 621-629 631-633 642-643 664-667 672-679 696-699 708 712-715 720-723 728-731 749-757 759 762-763 766 768 770-778 780-784 786-792 794-804 810-817 827-828 833-836 841-844 849-852 857-865 873-876 897-900 905-908 934-944 946-948 950-953 959-963 965-970 972-974 977-979 981-990 992-999 1002-1005 1007 1009-1013 1018-1021 1026-1029 1034-1041 1048-1053 1055 1058-1061 1078-1081 1086-1089 1094-1097 1106-1107 1109 1119-1126 1128 1132-1133 1135-1138 1140-1143 1145-1148 1150-1154 1156-1174 1177-1187 1189-1192 1194-1196 1198 1201-1207 1209-1210 1219-1222 1227-1234 1236-1237 1240 1243-1246 1263-1266 1283-1286 1307-1311 1313-1314 1317-1318 1320-1323 1325-1336 1339-1350 1352 1354-1355 1357-1359 1361-1369 1371-1377 1380-1383 1388-1391 1396-1399 1404-1407 1412-1419 1428-1431 1448-1451 1456-1459} 1021 0
-  gft_feed_request regs_request_feed_cfg in {9-11 17-18 20-21 24 29 42-43 56 65 76 93-96 101-110 113-117 125-128 133-136 141-144 149-152 158 160 166-173 175 177-180 182-184 204-206 209 214 241 250 252-254 273 278-281 286-293 298-301 310-317 322-325 334-335 337-341 346-349 358-361 366-369 384 387 422 424 435 437-439 445 448 458 463-478 484-498 503-507 511-514 516-517 521 527-538 543-550 564 566 576 581 583-584 598 602 611 620 630 648-651 656-663 668-671 680-684 688-695 700-707 709-711 716-719 724-727 738 758 760-761 764 769 785 793 805 807-809 818 829-832 837-840 845-848 853-856 866-872 877-880 883 893-896 901-904 913-916 921-924 945 949 954-958 971 1000-1001 1014-1017 1022-1025 1030-1033 1042-1047 1054 1056-1057 1062-1065 1068-1069 1074-1077 1082-1085 1090-1093 1098-1105 1127 1129-1131 1134 1139 1155 1175 1188 1199-1200 1208 1211-1218 1223-1226 1235 1238-1239 1241-1242 1247-1250 1255-1258 1267-1274 1287-1289 1291-1294 1304-1306 1312 1315-1316 1319 1324 1337-1338 1353 1356 1360 1370 1384-1387 1392-1395 1400-1403 1408-1411 1420-1427 1432-1435 1444-1447 1452-1455 1460-1467 1476-1479} 1082 0
-  gft_feed_request regs_request_feed_cfg in {118-120 137-140 145-148 174 176 181 326-333 354-357 362-365 483 515 518-520 522 539-542 644-647 652-655 685-687 732-737 739 881-882 884-892 909-912 917-920 1066-1067 1070-1073 1251-1254 1259-1262 1275-1278 1290 1351 1436-1443 1468-1475} 1138 0
-  gft_feed_request request_decide_ready out {} 1316 0
-  gft_feed_request request_tx_valid out {0-1} 926 0
-  gft_feed_request request_tx_word out {66} 1536 0
-  gft_feed_request request_tx_word out {67-69 72 139-142} 1638 0
-  gft_feed_request request_tx_word out {0-1 4-5 7 9-11 15 17 21 23-24 28-30 33 37-44 46-47 50-51 53-56 58-62 70-71 123 126 128 135 143-145} 1721 0
-  gft_feed_request request_tx_word out {2-3 6 8 12-14 16 18-20 22 25-27 31-32 34-36 45 48-49 52 57 63 73-122 124-125 127 129-134 136} 1771 0
-  gft_feed_request tx_request_ready in {0} 1279 0
-  gft_feed_request tx_request_ready in {1} 1294 0
-  gft_feed_store decide_store_alloc in {0-7} 604 0
-  gft_feed_store decide_store_alloc in {8-9} 665 0
-  gft_feed_store decide_store_chain in {0-1 28-32} 590 0
-  gft_feed_store decide_store_chain in {2-5 19-21 23-27} 697 0
-  gft_feed_store decide_store_chain in {6-7 10-13 16-18 22} 760 0
-  gft_feed_store decide_store_chain in {8-9 14-15} 822 0
-  gft_feed_store out_store_drop in {} 542 0
-  gft_feed_store out_store_read in {31} 868 0
-  gft_feed_store out_store_read in {19-23 25-27} 1051 0
-  gft_feed_store out_store_read in {24} 1098 0
-  gft_feed_store out_store_read in {0-18 28-29} 1342 0
-  gft_feed_store out_store_read in {30} 1384 0
-  gft_feed_store out_store_ready in {} 804 0
-  gft_feed_store parse_store_valid in {1} 613 0
-  gft_feed_store parse_store_valid in {0} 630 0
-  gft_feed_store parse_store_word in {69} 623 0
-  gft_feed_store parse_store_word in {139} 626 0
-  gft_feed_store parse_store_word in {68} 864 0
-  gft_feed_store parse_store_word in {137-138} 883 0
-  gft_feed_store parse_store_word in {135-136} 927 0
-  gft_feed_store parse_store_word in {65-67} 948 0
-  gft_feed_store parse_store_word in {0-64} 1292 0
-  gft_feed_store parse_store_word in {70-134} 1297 0
-  gft_feed_store regs_store_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 623 0
-  gft_feed_store regs_store_feed_cfg in {81-86 197-198 210-213 226 245 247-249 256 258-259 263-271 395-398 409 436 449 451-453 634-641 765 767 779 806 819-826 964 975-976 980 991 1006 1008 1108 1144 1149 1176 1193 1197 1279-1282 1378-1379} 960 0
-  gft_feed_store regs_store_feed_cfg in {12-16 19 22-23 25-28 30-41 44-55 57-64 66-75 77-80 87-92 97-100 111-112 121-124 129-132 153-157 159 161-165 194-196 199-203 207-208 215-225 227-240 242-244 246 251 255 257 260-262 272 274-277 282-285 294-297 302-309 318-321 336 342-345 350-353 379-383 385-386 388-394 399-408 410-421 423 425-434 440-444 446-447 450 454-457 459-462 479-482 499-502 508-510 523-526 551-554 565 567-575 577-580 582 585-597 599-601 603-610 612-619 621-629 631-633 642-643 664-667 672-679 696-699 708 712-715 720-723 728-731 749-757 759 762-763 766 768 770-778 780-784 786-792 794-804 810-817 827-828 833-836 841-844 849-852 857-865 873-876 897-900 905-908 934-944 946-948 950-953 959-963 965-970 972-974 977-979 981-990 992-999 1002-1005 1007 1009-1013 1018-1021 1026-1029 1034-1041 1048-1053 1055 1058-1061 1078-1081 1086-1089 1094-1097 1106-1107 1109 1119-1126 1128 1132-1133 1135-1138 1140-1143 1145-1148 1150-1154 1156-1174 1177-1187 1189-1192 1194-1196 1198 1201-1207 1209-1210 1219-1222 1227-1234 1236-1237 1240 1243-1246 1263-1266 1283-1286 1307-1311 1313-1314 1317-1318 1320-1323 1325-1336 1339-1350 1352 1354-1355 1357-1359 1361-1369 1371-1377 1380-1383 1388-1391 1396-1399 1404-1407 1412-1419 1428-1431 1448-1451 1456-1459} 1021 0
-  gft_feed_store regs_store_feed_cfg in {9-11 17-18 20-21 24 29 42-43 56 65 76 93-96 101-110 113-117 125-128 133-136 141-144 149-152 158 160 166-173 175 177-180 182-184 204-206 209 214 241 250 252-254 273 278-281 286-293 298-301 310-317 322-325 334-335 337-341 346-349 358-361 366-369 384 387 422 424 435 437-439 445 448 458 463-478 484-498 503-507 511-514 516-517 521 527-538 543-550 564 566 576 581 583-584 598 602 611 620 630 648-651 656-663 668-671 680-684 688-695 700-707 709-711 716-719 724-727 738 758 760-761 764 769 785 793 805 807-809 818 829-832 837-840 845-848 853-856 866-872 877-880 883 893-896 901-904 913-916 921-924 945 949 954-958 971 1000-1001 1014-1017 1022-1025 1030-1033 1042-1047 1054 1056-1057 1062-1065 1068-1069 1074-1077 1082-1085 1090-1093 1098-1105 1127 1129-1131 1134 1139 1155 1175 1188 1199-1200 1208 1211-1218 1223-1226 1235 1238-1239 1241-1242 1247-1250 1255-1258 1267-1274 1287-1289 1291-1294 1304-1306 1312 1315-1316 1319 1324 1337-1338 1353 1356 1360 1370 1384-1387 1392-1395 1400-1403 1408-1411 1420-1427 1432-1435 1444-1447 1452-1455 1460-1467 1476-1479} 1082 0
-  gft_feed_store regs_store_feed_cfg in {118-120 137-140 145-148 174 176 181 326-333 354-357 362-365 483 515 518-520 522 539-542 644-647 652-655 685-687 732-737 739 881-882 884-892 909-912 917-920 1066-1067 1070-1073 1251-1254 1259-1262 1275-1278 1290 1351 1436-1443 1468-1475} 1138 0
-  gft_feed_store store_all_init_done out {} 761 0
-  gft_feed_store store_decide_alloc out {2-3} 1002 0
-  gft_feed_store store_decide_alloc out {0-1} 1082 0
-  gft_feed_store store_decide_stored out {24 49} 824 0
-  gft_feed_store store_decide_stored out {0-22 25-47} 1167 0
-  gft_feed_store store_out_read_ready out {} 1283 0
-  gft_feed_store store_out_valid out {} 910 0
-  gft_feed_store store_out_word out {8-11 24-28 49-50 56-59} 1136 0
-  gft_feed_store store_out_word out {12-13 29 38 44-48 51-54 60 62 68} 1199 0
-  gft_feed_store store_out_word out {0 14-15 17 30-37 39-43 55 61 63} 1262 0
-  gft_feed_store store_out_word out {1-3 5 16 18-19 21 69} 1323 0
-  gft_feed_store store_out_word out {4 7 20} 1403 0
-  gft_feed_store store_out_word out {6 22-23 65-67} 1451 0
-  gft_feed_store store_regs_feed_cells out {0-1 9-11 19-21 24 29-31 34 39-44 46-54 56-61 64 67 69-72 74 77 79} 1004 0
-  gft_feed_store store_regs_feed_cells out {4 7-8 14 17-18 25 27-28 35 37-38 45 55 62 65 68 75 78} 1062 0
-  gft_feed_store store_regs_feed_cells out {2-3 5 12 15-16 22-23 32-33 63 66 73 76} 1129 0
-  gft_feed_store store_regs_feed_cells out {6 13 26 36} 1184 0
-  gft_feed_store store_regs_free_cells out {0} 1093 0
-  gft_feed_store store_regs_free_cells out {1 6} 1199 0
-  gft_feed_store store_regs_free_cells out {3 5} 1269 0
-  gft_feed_store store_regs_free_cells out {2 4 7-9} 1320 0
+  gft_feed_request regs_request_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 583 0
+  gft_feed_request regs_request_feed_cfg in {39 101-104 125-128 133-136 216 221-223 225 235-238 242-245 256 258-259 586 777 845-848 857-860 901-908 956-958 960 971-978 982-985 996 999 1230 1326-1328 1330 1345-1348 1352-1355 1368 1413 1415} 955 0
+  gft_feed_request regs_request_feed_cfg in {10-13 17-18 20 29 31-38 40 46-52 55-61 65-66 71-86 89-100 105-108 117-124 129-132 153-156 161-164 199-204 207-208 210 213 215 217-220 224 226 231-234 239-240 246-251 260-277 290-293 302-305 310-313 338-341 382-389 391-394 399 401-410 416-417 419-423 426-431 433-436 441 443-456 459-462 475-478 495-498 513-514 523-526 543-546 567-574 577-578 580 587-595 601-608 611-615 617-619 621 626 628-630 633 635 638-647 652-655 660-663 680-687 708-711 755 758-759 763 765 771-773 775-776 778-780 786-793 797-806 811 813-814 817 821-823 829-832 849-856 865-868 897-900 937-942 944 946 948-949 961-965 981 987-990 998 1000-1017 1030-1033 1042-1045 1050-1053 1058-1061 1078-1081 1086-1089 1122-1123 1125-1129 1135 1141-1143 1145-1150 1157 1159-1163 1166-1176 1181 1183-1189 1193-1196 1199-1202 1227-1229 1235-1238 1248-1249 1263-1266 1288 1293 1307-1314 1317-1318 1320 1331-1335 1341-1344 1351 1357-1360 1366 1369-1377 1382-1387 1410 1412 1414 1420-1423 1436-1439 1448-1451} 1017 0
+  gft_feed_request regs_request_feed_cfg in {9 14-16 19 21-28 30 41-45 53-54 62-64 69-70 87-88 109-116 141-144 157-160 165-168 173-176 181-184 194-198 205-206 209 211-212 214 227-230 241 252-255 257 278-289 294-301 306-309 314-321 324-329 342-353 358-361 366-369 379-381 390 395-398 400 411-415 418 424-425 432 437-440 442 457-458 463-467 471-474 479-482 487-494 502 505 507-512 527-534 539-542 551-554 564-566 575-576 579 581-585 596-600 609-610 616 620 622-625 627 631-632 634 636-637 648-651 656-659 664-667 670-679 688-695 703 712-723 728-731 736-739 749-754 756-757 760-762 764 766-770 774 781-785 794-796 807-810 812 815-816 818-820 824-828 833-844 861-864 869-870 872 875 877-880 889-892 913-916 918 920 934-936 943 945 947 950-955 959 966-970 979-980 986 991-995 997 1018-1029 1034-1041 1046-1049 1054-1057 1066-1073 1082-1085 1090-1093 1098-1101 1119-1121 1124 1130-1134 1136-1140 1144 1151-1156 1158 1164-1165 1177-1180 1182 1190-1192 1197-1198 1203-1208 1210 1213-1214 1217-1219 1221 1223-1226 1231-1234 1239-1247 1250-1262 1267-1270 1272-1278 1283-1286 1291-1292 1294 1304-1306 1315-1316 1319 1321-1325 1329 1336-1340 1349-1350 1356 1361-1365 1367 1378-1381 1388-1393 1395 1397-1405 1407-1409 1411 1416-1419 1424-1435 1441-1443 1452-1463 1467-1471} 1078 0
+  gft_feed_request regs_request_feed_cfg in {67-68 137-140 145-152 169-172 177-180 322-323 330-337 354-357 362-365 468-470 483-486 499-501 503-504 506 515-522 535-538 547-550 668-669 696-702 704-707 724-727 732-735 871 873-874 876 881-888 893-896 909-912 917 919 921-924 1062-1065 1074-1077 1094-1097 1102-1109 1209 1211-1212 1215-1216 1220 1222 1271 1279-1282 1287 1290 1394 1396 1406 1440 1445-1447 1464-1466 1472-1479} 1138 0
+  gft_feed_request regs_request_feed_cfg in {1289 1444} 1170 0
+  gft_feed_request request_decide_ready out {} 1314 0
+  gft_feed_request request_tx_valid out {0-1} 984 0
+  gft_feed_request request_tx_word out {66} 1525 0
+  gft_feed_request request_tx_word out {67-69 139-142} 1630 0
+  gft_feed_request request_tx_word out {0-8 13-25 27 30 33-39 44-45 47-48 50-53 55-57 60 62 70-81 86-98 100 103 108 111-112 117-118 120 124-126 128-130 133 135 143-145} 1727 0
+  gft_feed_request request_tx_word out {9-12 26 28-29 31-32 40-43 46 49 54 58-59 61 63 82-85 99 101-102 104-107 109-110 113-116 119 121-123 127 131-132 134 136} 1785 0
+  gft_feed_request tx_request_ready in {1} 1278 0
+  gft_feed_request tx_request_ready in {0} 1290 0
+  gft_feed_store_count available out {4-6} 1033 0
+  gft_feed_store_count available out {1-3 8-9} 1099 0
+  gft_feed_store_count available out {0 7} 1196 0
+  gft_feed_store_count decide_chain in {0-1 28-32} 597 0
+  gft_feed_store_count decide_chain in {2-3 11 15-27} 663 0
+  gft_feed_store_count decide_chain in {4-6 8 10 12-14} 723 0
+  gft_feed_store_count decide_chain in {7 9} 771 0
+  gft_feed_store_count decide_store_alloc in {5-7} 524 0
+  gft_feed_store_count decide_store_alloc in {0-4 8} 601 0
+  gft_feed_store_count decide_store_alloc in {9} 669 0
+  gft_feed_store_count feed_cells out {1 31 41 43 48 50 58 60 68 70-71 78} 1005 0
+  gft_feed_store_count feed_cells out {0 3 5-12 18-22 24 28-30 38-40 42 44-47 49 51-57 59 61-67 73 75-76} 1070 0
+  gft_feed_store_count feed_cells out {2 4 13-17 23 25-27 69 72 74 77 79} 1132 0
+  gft_feed_store_count feed_cells out {32-37} 1183 0
+  gft_feed_store_count grant_push out {0-1} 1365 0
+  gft_feed_store_count grant_room in {0} 703 0
+  gft_feed_store_count grant_room in {1} 738 0
+  gft_feed_store_count init_done in {} 593 0
+  gft_feed_store_count read_free in {15 28-30} 707 0
+  gft_feed_store_count read_free in {0-1 14 16} 771 0
+  gft_feed_store_count read_free in {2-3 10-13 17-18} 836 0
+  gft_feed_store_count read_free in {4-6 20-21 24-27} 903 0
+  gft_feed_store_count read_free in {7-9 19 23 32} 945 0
+  gft_feed_store_count read_free in {22} 1022 0
+  gft_feed_store_count regs_store_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 583 0
+  gft_feed_store_count regs_store_feed_cfg in {39 101-104 125-128 133-136 216 221-223 225 235-238 242-245 256 258-259 586 777 845-848 857-860 901-908 956-958 960 971-978 982-985 996 999 1230 1326-1328 1330 1345-1348 1352-1355 1368 1413 1415} 955 0
+  gft_feed_store_count regs_store_feed_cfg in {10-13 17-18 20 29 31-38 40 46-52 55-61 65-66 71-86 89-100 105-108 117-124 129-132 153-156 161-164 199-204 207-208 210 213 215 217-220 224 226 231-234 239-240 246-251 260-277 290-293 302-305 310-313 338-341 382-389 391-394 399 401-410 416-417 419-423 426-431 433-436 441 443-456 459-462 475-478 495-498 513-514 523-526 543-546 567-574 577-578 580 587-595 601-608 611-615 617-619 621 626 628-630 633 635 638-647 652-655 660-663 680-687 708-711 755 758-759 763 765 771-773 775-776 778-780 786-793 797-806 811 813-814 817 821-823 829-832 849-856 865-868 897-900 937-942 944 946 948-949 961-965 981 987-990 998 1000-1017 1030-1033 1042-1045 1050-1053 1058-1061 1078-1081 1086-1089 1122-1123 1125-1129 1135 1141-1143 1145-1150 1157 1159-1163 1166-1176 1181 1183-1189 1193-1196 1199-1202 1227-1229 1235-1238 1248-1249 1263-1266 1288 1293 1307-1314 1317-1318 1320 1331-1335 1341-1344 1351 1357-1360 1366 1369-1377 1382-1387 1410 1412 1414 1420-1423 1436-1439 1448-1451} 1017 0
+  gft_feed_store_count regs_store_feed_cfg in {9 14-16 19 21-28 30 41-45 53-54 62-64 69-70 87-88 109-116 141-144 157-160 165-168 173-176 181-184 194-198 205-206 209 211-212 214 227-230 241 252-255 257 278-289 294-301 306-309 314-321 324-329 342-353 358-361 366-369 379-381 390 395-398 400 411-415 418 424-425 432 437-440 442 457-458 463-467 471-474 479-482 487-494 502 505 507-512 527-534 539-542 551-554 564-566 575-576 579 581-585 596-600 609-610 616 620 622-625 627 631-632 634 636-637 648-651 656-659 664-667 670-679 688-695 703 712-723 728-731 736-739 749-754 756-757 760-762 764 766-770 774 781-785 794-796 807-810 812 815-816 818-820 824-828 833-844 861-864 869-870 872 875 877-880 889-892 913-916 918 920 934-936 943 945 947 950-955 959 966-970 979-980 986 991-995 997 1018-1029 1034-1041 1046-1049 1054-1057 1066-1073 1082-1085 1090-1093 1098-1101 1119-1121 1124 1130-1134 1136-1140 1144 1151-1156 1158 1164-1165 1177-1180 1182 1190-1192 1197-1198 1203-1208 1210 1213-1214 1217-1219 1221 1223-1226 1231-1234 1239-1247 1250-1262 1267-1270 1272-1278 1283-1286 1291-1292 1294 1304-1306 1315-1316 1319 1321-1325 1329 1336-1340 1349-1350 1356 1361-1365 1367 1378-1381 1388-1393 1395 1397-1405 1407-1409 1411 1416-1419 1424-1435 1441-1443 1452-1463 1467-1471} 1078 0
+  gft_feed_store_count regs_store_feed_cfg in {67-68 137-140 145-152 169-172 177-180 322-323 330-337 354-357 362-365 468-470 483-486 499-501 503-504 506 515-522 535-538 547-550 668-669 696-702 704-707 724-727 732-735 871 873-874 876 881-888 893-896 909-912 917 919 921-924 1062-1065 1074-1077 1094-1097 1102-1109 1209 1211-1212 1215-1216 1220 1222 1271 1279-1282 1287 1290 1394 1396 1406 1440 1445-1447 1464-1466 1472-1479} 1138 0
+  gft_feed_store_count regs_store_feed_cfg in {1289 1444} 1170 0
+  gft_feed_store_count release_cells in {0-1} 981 0
+  gft_feed_store_count release_cells in {4-5} 1096 0
+  gft_feed_store_count release_cells in {2} 1106 0
+  gft_feed_store_count release_cells in {3} 1176 0
+  gft_feed_store_count release_cells in {6} 1197 0
+  gft_feed_store_count release_cells in {7} 1278 0
+  gft_feed_store_count release_feed in {0-2} 845 0
+  gft_feed_store_count release_feed in {3-5} 1134 0
+  gft_feed_store_count release_valid in {0} 1082 0
+  gft_feed_store_count release_valid in {1} 1198 0
+  gft_feed_store_count store_decide_alloc out {0-3} 1012 0
+  gft_feed_store_list_bank_0 list_head in {0-8} 432 0
+  gft_feed_store_list_bank_0 list_head_link out {0-4 6-8} 1154 0
+  gft_feed_store_list_bank_0 list_head_link out {5} 1214 0
+  gft_feed_store_list_bank_0 list_second in {0-8} 1498 0
+  gft_feed_store_list_bank_0 list_second_link out {0-8} 2125 0
+  gft_feed_store_list_bank_0 walk_cell in {1-8} 611 0
+  gft_feed_store_list_bank_0 walk_cell in {0} 648 0
+  gft_feed_store_list_bank_0 walk_link out {0-8} 1575 0
+  gft_feed_store_list_bank_0 write_cell in {11 13-17} 795 0
+  gft_feed_store_list_bank_0 write_cell in {4-8} 830 0
+  gft_feed_store_list_bank_0 write_cell in {54-62} 846 0
+  gft_feed_store_list_bank_0 write_cell in {9-10 12} 868 0
+  gft_feed_store_list_bank_0 write_cell in {25-26} 886 0
+  gft_feed_store_list_bank_0 write_cell in {0-3} 916 0
+  gft_feed_store_list_bank_0 write_cell in {18-24 32-35 41} 989 0
+  gft_feed_store_list_bank_0 write_cell in {28-31 36-40 42-44} 1048 0
+  gft_feed_store_list_bank_0 write_cell in {27 46-53} 1118 0
+  gft_feed_store_list_bank_0 write_cell in {45} 1162 0
+  gft_feed_store_list_bank_0 write_next in {1 4 6} 953 0
+  gft_feed_store_list_bank_0 write_next in {2 5 7-8} 1141 0
+  gft_feed_store_list_bank_0 write_next in {0 3} 1191 0
+  gft_feed_store_list_bank_0 write_next in {18-26} 1203 0
+  gft_feed_store_list_bank_0 write_next in {33-34 36 38-53} 1672 0
+  gft_feed_store_list_bank_0 write_next in {27-32 35 37 54 59} 1734 0
+  gft_feed_store_list_bank_0 write_next in {55-58 60-62} 1785 0
+  gft_feed_store_list_bank_0 write_next in {9-17} 1824 0
+  gft_feed_store_list_bank_0 write_valid in {2} 951 0
+  gft_feed_store_list_bank_0 write_valid in {1} 1217 0
+  gft_feed_store_list_bank_0 write_valid in {4-5} 1373 0
+  gft_feed_store_list_bank_0 write_valid in {0} 1380 0
+  gft_feed_store_list_bank_0 write_valid in {3 6} 1508 0
+  gft_feed_store_list_bank_1 list_head in {0-8} 432 0
+  gft_feed_store_list_bank_1 list_head_link out {0-4 6-8} 1181 0
+  gft_feed_store_list_bank_1 list_head_link out {5} 1257 0
+  gft_feed_store_list_bank_1 list_second in {0-8} 1498 0
+  gft_feed_store_list_bank_1 list_second_link out {0-8} 2140 0
+  gft_feed_store_list_bank_1 walk_cell in {1-8} 611 0
+  gft_feed_store_list_bank_1 walk_cell in {0} 648 0
+  gft_feed_store_list_bank_1 walk_link out {0-8} 1583 0
+  gft_feed_store_list_bank_1 write_cell in {11 13-17} 795 0
+  gft_feed_store_list_bank_1 write_cell in {4-8} 830 0
+  gft_feed_store_list_bank_1 write_cell in {54-62} 846 0
+  gft_feed_store_list_bank_1 write_cell in {9-10 12} 868 0
+  gft_feed_store_list_bank_1 write_cell in {25-26} 886 0
+  gft_feed_store_list_bank_1 write_cell in {0-3} 916 0
+  gft_feed_store_list_bank_1 write_cell in {18-24 32-35 41} 989 0
+  gft_feed_store_list_bank_1 write_cell in {28-31 36-40 42-44} 1048 0
+  gft_feed_store_list_bank_1 write_cell in {27 46-53} 1118 0
+  gft_feed_store_list_bank_1 write_cell in {45} 1162 0
+  gft_feed_store_list_bank_1 write_next in {1 4 6} 953 0
+  gft_feed_store_list_bank_1 write_next in {2 5 7-8} 1141 0
+  gft_feed_store_list_bank_1 write_next in {0 3} 1191 0
+  gft_feed_store_list_bank_1 write_next in {18-26} 1203 0
+  gft_feed_store_list_bank_1 write_next in {33-34 36 38-53} 1672 0
+  gft_feed_store_list_bank_1 write_next in {27-32 35 37 54 59} 1734 0
+  gft_feed_store_list_bank_1 write_next in {55-58 60-62} 1785 0
+  gft_feed_store_list_bank_1 write_next in {9-17} 1824 0
+  gft_feed_store_list_bank_1 write_valid in {2} 951 0
+  gft_feed_store_list_bank_1 write_valid in {1} 1217 0
+  gft_feed_store_list_bank_1 write_valid in {4-5} 1373 0
+  gft_feed_store_list_bank_1 write_valid in {0} 1380 0
+  gft_feed_store_list_bank_1 write_valid in {3 6} 1508 0
+  gft_feed_store_list_bank_2 list_head in {0-8} 432 0
+  gft_feed_store_list_bank_2 list_head_link out {0-4 6-8} 1154 0
+  gft_feed_store_list_bank_2 list_head_link out {5} 1211 0
+  gft_feed_store_list_bank_2 list_second in {0-8} 1498 0
+  gft_feed_store_list_bank_2 list_second_link out {0-8} 2145 0
+  gft_feed_store_list_bank_2 walk_cell in {1-8} 611 0
+  gft_feed_store_list_bank_2 walk_cell in {0} 648 0
+  gft_feed_store_list_bank_2 walk_link out {0-8} 1606 0
+  gft_feed_store_list_bank_2 write_cell in {11 13-17} 795 0
+  gft_feed_store_list_bank_2 write_cell in {4-8} 830 0
+  gft_feed_store_list_bank_2 write_cell in {54-62} 846 0
+  gft_feed_store_list_bank_2 write_cell in {9-10 12} 868 0
+  gft_feed_store_list_bank_2 write_cell in {25-26} 886 0
+  gft_feed_store_list_bank_2 write_cell in {0-3} 916 0
+  gft_feed_store_list_bank_2 write_cell in {18-24 32-35 41} 989 0
+  gft_feed_store_list_bank_2 write_cell in {28-31 36-40 42-44} 1048 0
+  gft_feed_store_list_bank_2 write_cell in {27 46-53} 1118 0
+  gft_feed_store_list_bank_2 write_cell in {45} 1162 0
+  gft_feed_store_list_bank_2 write_next in {1 4 6} 953 0
+  gft_feed_store_list_bank_2 write_next in {2 5 7-8} 1141 0
+  gft_feed_store_list_bank_2 write_next in {0 3} 1191 0
+  gft_feed_store_list_bank_2 write_next in {18-26} 1203 0
+  gft_feed_store_list_bank_2 write_next in {33-34 36 38-53} 1672 0
+  gft_feed_store_list_bank_2 write_next in {27-32 35 37 54 59} 1734 0
+  gft_feed_store_list_bank_2 write_next in {55-58 60-62} 1785 0
+  gft_feed_store_list_bank_2 write_next in {9-17} 1824 0
+  gft_feed_store_list_bank_2 write_valid in {2} 951 0
+  gft_feed_store_list_bank_2 write_valid in {1} 1217 0
+  gft_feed_store_list_bank_2 write_valid in {4-5} 1373 0
+  gft_feed_store_list_bank_2 write_valid in {0} 1380 0
+  gft_feed_store_list_bank_2 write_valid in {3 6} 1508 0
+  gft_feed_store_list_bank_3 list_head in {0-8} 432 0
+  gft_feed_store_list_bank_3 list_head_link out {0-4 6-8} 1197 0
+  gft_feed_store_list_bank_3 list_head_link out {5} 1274 0
+  gft_feed_store_list_bank_3 list_second in {0-8} 1498 0
+  gft_feed_store_list_bank_3 list_second_link out {0-8} 2145 0
+  gft_feed_store_list_bank_3 walk_cell in {1-8} 611 0
+  gft_feed_store_list_bank_3 walk_cell in {0} 648 0
+  gft_feed_store_list_bank_3 walk_link out {0-8} 1560 0
+  gft_feed_store_list_bank_3 write_cell in {11 13-17} 795 0
+  gft_feed_store_list_bank_3 write_cell in {4-8} 830 0
+  gft_feed_store_list_bank_3 write_cell in {54-62} 846 0
+  gft_feed_store_list_bank_3 write_cell in {9-10 12} 868 0
+  gft_feed_store_list_bank_3 write_cell in {25-26} 886 0
+  gft_feed_store_list_bank_3 write_cell in {0-3} 916 0
+  gft_feed_store_list_bank_3 write_cell in {18-24 32-35 41} 989 0
+  gft_feed_store_list_bank_3 write_cell in {28-31 36-40 42-44} 1048 0
+  gft_feed_store_list_bank_3 write_cell in {27 46-53} 1118 0
+  gft_feed_store_list_bank_3 write_cell in {45} 1162 0
+  gft_feed_store_list_bank_3 write_next in {1 4 6} 953 0
+  gft_feed_store_list_bank_3 write_next in {2 5 7-8} 1141 0
+  gft_feed_store_list_bank_3 write_next in {0 3} 1191 0
+  gft_feed_store_list_bank_3 write_next in {18-26} 1203 0
+  gft_feed_store_list_bank_3 write_next in {33-34 36 38-53} 1672 0
+  gft_feed_store_list_bank_3 write_next in {27-32 35 37 54 59} 1734 0
+  gft_feed_store_list_bank_3 write_next in {55-58 60-62} 1785 0
+  gft_feed_store_list_bank_3 write_next in {9-17} 1824 0
+  gft_feed_store_list_bank_3 write_valid in {2} 951 0
+  gft_feed_store_list_bank_3 write_valid in {1} 1217 0
+  gft_feed_store_list_bank_3 write_valid in {4-5} 1373 0
+  gft_feed_store_list_bank_3 write_valid in {0} 1380 0
+  gft_feed_store_list_bank_3 write_valid in {3 6} 1508 0
+  gft_feed_store_list_control decide_chain in {0-1 28-32} 597 0
+  gft_feed_store_list_control decide_chain in {2-3 11 15-27} 663 0
+  gft_feed_store_list_control decide_chain in {4-6 8 10 12-14} 723 0
+  gft_feed_store_list_control decide_chain in {7 9} 771 0
+  gft_feed_store_list_control head out {0-8} 432 0
+  gft_feed_store_list_control head_link in {0-4 6-8 18-22 24-26} 1154 0
+  gft_feed_store_list_control head_link in {9-13 15-17} 1181 0
+  gft_feed_store_list_control head_link in {27-31 33-35} 1197 0
+  gft_feed_store_list_control head_link in {23} 1211 0
+  gft_feed_store_list_control head_link in {5} 1214 0
+  gft_feed_store_list_control head_link in {14} 1257 0
+  gft_feed_store_list_control head_link in {32} 1274 0
+  gft_feed_store_list_control init_done out {} 593 0
+  gft_feed_store_list_control pop in {1} 985 0
+  gft_feed_store_list_control pop in {0} 1109 0
+  gft_feed_store_list_control pop_cell out {0-2 4-8} 717 0
+  gft_feed_store_list_control pop_cell out {3} 751 0
+  gft_feed_store_list_control pop_cell out {9-17} 1526 0
+  gft_feed_store_list_control read_free in {15} 707 0
+  gft_feed_store_list_control read_free in {0-1 14 16} 771 0
+  gft_feed_store_list_control read_free in {2-3 10-13 17-18} 836 0
+  gft_feed_store_list_control read_free in {4-6 20-21 24-27} 903 0
+  gft_feed_store_list_control read_free in {7-9 19 23 32} 945 0
+  gft_feed_store_list_control read_free in {22} 1022 0
+  gft_feed_store_list_control second out {0-8} 1498 0
+  gft_feed_store_list_control second_link in {0-8} 2125 0
+  gft_feed_store_list_control second_link in {9-17} 2140 0
+  gft_feed_store_list_control second_link in {18-35} 2145 0
+  gft_feed_store_list_control write_cell out {36-44} 846 0
+  gft_feed_store_list_control write_cell out {7-8} 886 0
+  gft_feed_store_list_control write_cell out {0-6 14-17 23} 989 0
+  gft_feed_store_list_control write_cell out {10-13 18-22 24-26} 1048 0
+  gft_feed_store_list_control write_cell out {9 28-35} 1118 0
+  gft_feed_store_list_control write_cell out {27} 1162 0
+  gft_feed_store_list_control write_next out {0-8} 1203 0
+  gft_feed_store_list_control write_next out {15-16 18 20-35} 1672 0
+  gft_feed_store_list_control write_next out {9-14 17 19 36 41} 1734 0
+  gft_feed_store_list_control write_next out {37-40 42-44} 1785 0
+  gft_feed_store_list_control write_valid out {0} 951 0
+  gft_feed_store_list_control write_valid out {2-3} 1373 0
+  gft_feed_store_list_control write_valid out {1 4} 1508 0
+  gft_feed_store_list_control writer_free in {1-2 11-12 14-16} 838 0
+  gft_feed_store_list_control writer_free in {0 3 10 13 17-18} 905 0
+  gft_feed_store_list_control writer_free in {33-36 53} 932 0
+  gft_feed_store_list_control writer_free in {56 59} 1022 0
+  gft_feed_store_list_control writer_free in {19 32} 1100 0
+  gft_feed_store_list_control writer_free in {60 65} 1109 0
+  gft_feed_store_list_control writer_free in {20-21 23-27} 1163 0
+  gft_feed_store_list_control writer_free in {52 54 57-58} 1173 0
+  gft_feed_store_list_control writer_free in {55} 1232 0
+  gft_feed_store_list_control writer_free in {22} 1247 0
+  gft_feed_store_list_control writer_free in {43-51} 1706 0
+  gft_feed_store_ram descriptor_read in {} 1689 0
+  gft_feed_store_ram descriptor_read_cell in {7-8} 1909 0
+  gft_feed_store_ram descriptor_read_cell in {0-6} 2053 0
+  gft_feed_store_ram descriptor_read_length out {0-2} 1212 0
+  gft_feed_store_ram descriptor_read_length out {3-4} 1286 0
+  gft_feed_store_ram descriptor_read_length out {5-7} 1374 0
+  gft_feed_store_ram descriptor_read_length out {8-9} 1465 0
+  gft_feed_store_ram descriptor_read_length out {10} 1547 0
+  gft_feed_store_ram descriptor_write in {1} 1685 0
+  gft_feed_store_ram descriptor_write in {0} 1727 0
+  gft_feed_store_ram descriptor_write_cell in {10} 1334 0
+  gft_feed_store_ram descriptor_write_cell in {13 16} 1425 0
+  gft_feed_store_ram descriptor_write_cell in {0-6} 1531 0
+  gft_feed_store_ram descriptor_write_cell in {9 11-12 14-15 17} 1555 0
+  gft_feed_store_ram descriptor_write_cell in {7-8} 1582 0
+  gft_feed_store_ram descriptor_write_length in {0-10} 1477 0
+  gft_feed_store_ram descriptor_write_length in {11-21} 1487 0
+  gft_feed_store_ram read_data out {0-255} 1776 0
+  gft_feed_store_ram reader_addr in {0-1} 935 0
+  gft_feed_store_ram reader_addr in {2-7} 1090 0
+  gft_feed_store_ram reader_addr in {9-10} 1162 0
+  gft_feed_store_ram reader_addr in {8} 1218 0
+  gft_feed_store_ram reader_grant out {} 1272 0
+  gft_feed_store_ram reader_request in {} 643 0
+  gft_feed_store_ram writer_addr in {3-7} 1168 0
+  gft_feed_store_ram writer_addr in {2 9} 1243 0
+  gft_feed_store_ram writer_addr in {11-12} 1321 0
+  gft_feed_store_ram writer_addr in {0-1 8 10} 1325 0
+  gft_feed_store_ram writer_addr in {13-18} 1388 0
+  gft_feed_store_ram writer_addr in {19-21} 1494 0
+  gft_feed_store_ram writer_data in {77} 1213 0
+  gft_feed_store_ram writer_data in {501} 1215 0
+  gft_feed_store_ram writer_data in {13 16 25 27 33-35 37 40 43 48-49 52 73 75 80 89 93 97-98 101 104 107 110 112-113 116 137 141 144 153 157 161-162 165 168 171 174 176-177 180 194-195 197 199-200 203 205-206 208-209 217 219-221 225-227 229 232 235 237-238 240-241 244} 1322 0
+  gft_feed_store_ram writer_data in {257-259 261 263-265 267 269-270 272-273 278 281 283 285-294 296 299-300 302-310 312 322-323 325 327-329 331 333-334 336-337 345 347-349 353-354 356-358 360 363 366-369 372 374 386-387 389 391-393 395-398 400 409 411-414 417-422 424 427 429-430 432-433 436 438 440 448 450-451 453 455-457 459-462 464-465 473 475-478 481-486 488 491-492 494-497 500 502 504 511} 1355 0
+  gft_feed_store_ram writer_data in {0-12 14-15 17-24 26 28-32 36 38-39 41-42 44-47 50-51 53-72 74 76 78-79 81-88 90-92 94-96 99-100 102-103 105-106 108-109 111 114-115 117-136 138-140 142-143 145-152 154-156 158-160 163-164 166-167 169-170 172-173 175 178-179 181-193 196 198 201-202 204 207 210-216 218 222-224 228 230-231 233-234 236 239 242-243 245-255} 1393 0
+  gft_feed_store_ram writer_data in {256 260 262 266 268 271 274-277 279-280 282 284 295 297-298 301 311 313-321 324 326 330 332 335 338-344 346 350-352 355 359 361-362 364-365 370-371 373 375-385 388 390 394 399 401-408 410 415-416 423 425-426 428 431 434-435 437 439 441-447 449 452 454 458 463 466-472 474 479-480 487 489-490 493 498-499 503 505-510} 1403 0
+  gft_feed_store_ram writer_grant out {0-1} 872 0
+  gft_feed_store_ram writer_request in {1} 521 0
+  gft_feed_store_ram writer_request in {0} 532 0
+  gft_feed_store_ram writer_urgent in {0} 469 0
+  gft_feed_store_ram writer_urgent in {1} 491 0
+  gft_feed_store_ram writer_write in {0} 1477 0
+  gft_feed_store_ram writer_write in {1} 1485 0
+  gft_feed_store_reader descriptor_cell out {7-8} 1909 0
+  gft_feed_store_reader descriptor_cell out {0-6} 2053 0
+  gft_feed_store_reader descriptor_length in {0-2} 1212 0
+  gft_feed_store_reader descriptor_length in {3-4} 1286 0
+  gft_feed_store_reader descriptor_length in {5-7} 1374 0
+  gft_feed_store_reader descriptor_length in {8-9} 1465 0
+  gft_feed_store_reader descriptor_length in {10} 1547 0
+  gft_feed_store_reader descriptor_read out {} 1689 0
+  gft_feed_store_reader init_done in {} 593 0
+  gft_feed_store_reader out_store_drop in {} 427 0
+  gft_feed_store_reader out_store_read in {31} 771 0
+  gft_feed_store_reader out_store_read in {19-27} 953 0
+  gft_feed_store_reader out_store_read in {0-18} 1315 0
+  gft_feed_store_reader out_store_read in {28-30} 1388 0
+  gft_feed_store_reader out_store_ready in {} 718 0
+  gft_feed_store_reader ram_addr out {0-1} 935 0
+  gft_feed_store_reader ram_addr out {2-7} 1090 0
+  gft_feed_store_reader ram_addr out {9-10} 1162 0
+  gft_feed_store_reader ram_addr out {8} 1218 0
+  gft_feed_store_reader ram_data in {0-255} 1776 0
+  gft_feed_store_reader ram_grant in {} 1272 0
+  gft_feed_store_reader ram_request out {} 643 0
+  gft_feed_store_reader read_free out {15 28-30} 707 0
+  gft_feed_store_reader read_free out {0-1 14 16} 771 0
+  gft_feed_store_reader read_free out {2-3 10-13 17-18} 836 0
+  gft_feed_store_reader read_free out {4-6 20-21 24-27} 903 0
+  gft_feed_store_reader read_free out {7-9 19 23 32} 945 0
+  gft_feed_store_reader read_free out {22} 1022 0
+  gft_feed_store_reader store_out_read_ready out {} 1303 0
+  gft_feed_store_reader store_out_valid out {} 882 0
+  gft_feed_store_reader store_out_word out {8-12 24-28} 1038 0
+  gft_feed_store_reader store_out_word out {13-14 29-30} 1130 0
+  gft_feed_store_reader store_out_word out {15 31 35-46 48-52 55-63} 1217 0
+  gft_feed_store_reader store_out_word out {0-2 16-17 32-34 47 53-54 68} 1279 0
+  gft_feed_store_reader store_out_word out {3-4 18-20 65-67 69} 1336 0
+  gft_feed_store_reader store_out_word out {5-6 21-22} 1430 0
+  gft_feed_store_reader store_out_word out {7 23} 1492 0
+  gft_feed_store_reader walk_cell out {1-8} 611 0
+  gft_feed_store_reader walk_cell out {0} 648 0
+  gft_feed_store_reader walk_link in {27-35} 1560 0
+  gft_feed_store_reader walk_link in {0-8} 1575 0
+  gft_feed_store_reader walk_link in {9-17} 1583 0
+  gft_feed_store_reader walk_link in {18-26} 1606 0
+  gft_feed_store_writer_a descriptor_cell out {0-6} 1531 0
+  gft_feed_store_writer_a descriptor_cell out {7-8} 1582 0
+  gft_feed_store_writer_a descriptor_length out {0-10} 1477 0
+  gft_feed_store_writer_a descriptor_write out {} 1727 0
+  gft_feed_store_writer_a grant_cells in {0-3} 601 0
+  gft_feed_store_writer_a grant_feed in {0-2} 524 0
+  gft_feed_store_writer_a grant_push in {} 1365 0
+  gft_feed_store_writer_a grant_room out {} 703 0
+  gft_feed_store_writer_a link_cell out {4-8} 830 0
+  gft_feed_store_writer_a link_cell out {0-3} 916 0
+  gft_feed_store_writer_a link_next out {1 4 6} 953 0
+  gft_feed_store_writer_a link_next out {2 5 7-8} 1141 0
+  gft_feed_store_writer_a link_next out {0 3} 1191 0
+  gft_feed_store_writer_a link_valid out {} 1380 0
+  gft_feed_store_writer_a parse_store_valid in {} 465 0
+  gft_feed_store_writer_a parse_store_word in {69} 476 0
+  gft_feed_store_writer_a parse_store_word in {67-68} 885 0
+  gft_feed_store_writer_a parse_store_word in {65-66} 921 0
+  gft_feed_store_writer_a parse_store_word in {0-64} 1289 0
+  gft_feed_store_writer_a pop out {} 1109 0
+  gft_feed_store_writer_a pop_cell in {0-2 4-8} 717 0
+  gft_feed_store_writer_a pop_cell in {3} 751 0
+  gft_feed_store_writer_a ram_addr out {3-7} 1168 0
+  gft_feed_store_writer_a ram_addr out {2 9} 1243 0
+  gft_feed_store_writer_a ram_addr out {0-1 8 10} 1325 0
+  gft_feed_store_writer_a ram_data out {77} 1213 0
+  gft_feed_store_writer_a ram_data out {13 16 25 27 33-35 37 40 43 48-49 52 73 75 80 89 93 97-98 101 104 107 110 112-113 116 137 141 144 153 157 161-162 165 168 171 174 176-177 180 194-195 197 199-200 203 205-206 208-209 217 219-221 225-227 229 232 235 237-238 240-241 244} 1322 0
+  gft_feed_store_writer_a ram_data out {0-12 14-15 17-24 26 28-32 36 38-39 41-42 44-47 50-51 53-72 74 76 78-79 81-88 90-92 94-96 99-100 102-103 105-106 108-109 111 114-115 117-136 138-140 142-143 145-152 154-156 158-160 163-164 166-167 169-170 172-173 175 178-179 181-193 196 198 201-202 204 207 210-216 218 222-224 228 230-231 233-234 236 239 242-243 245-255} 1393 0
+  gft_feed_store_writer_a ram_grant in {} 872 0
+  gft_feed_store_writer_a ram_request out {} 532 0
+  gft_feed_store_writer_a ram_urgent out {} 469 0
+  gft_feed_store_writer_a ram_write out {} 1477 0
+  gft_feed_store_writer_a release_cells out {0-1} 981 0
+  gft_feed_store_writer_a release_cells out {2} 1106 0
+  gft_feed_store_writer_a release_cells out {3} 1176 0
+  gft_feed_store_writer_a release_feed out {0-2} 845 0
+  gft_feed_store_writer_a release_valid out {} 1082 0
+  gft_feed_store_writer_a store_decide_stored out {24} 773 0
+  gft_feed_store_writer_a store_decide_stored out {0-22} 1164 0
+  gft_feed_store_writer_a writer_free out {1-2 11-12 14-16} 838 0
+  gft_feed_store_writer_a writer_free out {0 3 10 13 17-18} 905 0
+  gft_feed_store_writer_a writer_free out {19 32} 1100 0
+  gft_feed_store_writer_a writer_free out {20-21 23-27} 1163 0
+  gft_feed_store_writer_a writer_free out {22} 1247 0
+  gft_feed_store_writer_b descriptor_cell out {1} 1334 0
+  gft_feed_store_writer_b descriptor_cell out {4 7} 1425 0
+  gft_feed_store_writer_b descriptor_cell out {0 2-3 5-6 8} 1555 0
+  gft_feed_store_writer_b descriptor_length out {0-10} 1487 0
+  gft_feed_store_writer_b descriptor_write out {} 1685 0
+  gft_feed_store_writer_b grant_cells in {0-3} 601 0
+  gft_feed_store_writer_b grant_feed in {0-2} 524 0
+  gft_feed_store_writer_b grant_push in {} 1365 0
+  gft_feed_store_writer_b grant_room out {} 738 0
+  gft_feed_store_writer_b link_cell out {2 4-8} 795 0
+  gft_feed_store_writer_b link_cell out {0-1 3} 868 0
+  gft_feed_store_writer_b link_next out {0-8} 1824 0
+  gft_feed_store_writer_b link_valid out {} 1217 0
+  gft_feed_store_writer_b parse_store_valid in {} 498 0
+  gft_feed_store_writer_b parse_store_word in {69} 511 0
+  gft_feed_store_writer_b parse_store_word in {65-68} 913 0
+  gft_feed_store_writer_b parse_store_word in {0-64} 1290 0
+  gft_feed_store_writer_b pop out {} 985 0
+  gft_feed_store_writer_b pop_cell in {0-8} 1526 0
+  gft_feed_store_writer_b ram_addr out {0-1} 1321 0
+  gft_feed_store_writer_b ram_addr out {2-7} 1388 0
+  gft_feed_store_writer_b ram_addr out {8-10} 1494 0
+  gft_feed_store_writer_b ram_data out {245} 1215 0
+  gft_feed_store_writer_b ram_data out {1-3 5 7-9 11 13-14 16-17 22 25 27 29-38 40 43-44 46-54 56 66-67 69 71-73 75 77-78 80-81 89 91-93 97-98 100-102 104 107 110-113 116 118 130-131 133 135-137 139-142 144 153 155-158 161-166 168 171 173-174 176-177 180 182 184 192 194-195 197 199-201 203-206 208-209 217 219-222 225-230 232 235-236 238-241 244 246 248 255} 1355 0
+  gft_feed_store_writer_b ram_data out {0 4 6 10 12 15 18-21 23-24 26 28 39 41-42 45 55 57-65 68 70 74 76 79 82-88 90 94-96 99 103 105-106 108-109 114-115 117 119-129 132 134 138 143 145-152 154 159-160 167 169-170 172 175 178-179 181 183 185-191 193 196 198 202 207 210-216 218 223-224 231 233-234 237 242-243 247 249-254} 1403 0
+  gft_feed_store_writer_b ram_grant in {} 872 0
+  gft_feed_store_writer_b ram_request out {} 521 0
+  gft_feed_store_writer_b ram_urgent out {} 491 0
+  gft_feed_store_writer_b ram_write out {} 1485 0
+  gft_feed_store_writer_b release_cells out {0-1} 1096 0
+  gft_feed_store_writer_b release_cells out {2} 1197 0
+  gft_feed_store_writer_b release_cells out {3} 1278 0
+  gft_feed_store_writer_b release_feed out {0-2} 1134 0
+  gft_feed_store_writer_b release_valid out {} 1198 0
+  gft_feed_store_writer_b store_decide_stored out {24} 805 0
+  gft_feed_store_writer_b store_decide_stored out {0-22} 1158 0
+  gft_feed_store_writer_b writer_free out {0-3 20} 932 0
+  gft_feed_store_writer_b writer_free out {23 26} 1022 0
+  gft_feed_store_writer_b writer_free out {27 32} 1109 0
+  gft_feed_store_writer_b writer_free out {19 21 24-25} 1173 0
+  gft_feed_store_writer_b writer_free out {22} 1232 0
+  gft_feed_store_writer_b writer_free out {10-18} 1706 0
   gft_feed_tx_a gbx_tx_request in {} 512 20
-  gft_feed_tx_a host_tx_valid in {} 899 0
-  gft_feed_tx_a host_tx_word in {0-72} 1674 0
-  gft_feed_tx_a pcsrx_tx_link in {0-1} 660 0
-  gft_feed_tx_a pcsrx_tx_link in {2 4} 1132 0
-  gft_feed_tx_a pcsrx_tx_link in {3} 1191 0
-  gft_feed_tx_a request_tx_valid in {} 926 0
-  gft_feed_tx_a request_tx_word in {66} 1536 0
-  gft_feed_tx_a request_tx_word in {67-69 72} 1638 0
-  gft_feed_tx_a request_tx_word in {0-1 4-5 7 9-11 15 17 21 23-24 28-30 33 37-44 46-47 50-51 53-56 58-62 70-71} 1721 0
-  gft_feed_tx_a request_tx_word in {2-3 6 8 12-14 16 18-20 22 25-27 31-32 34-36 45 48-49 52 57 63} 1771 0
-  gft_feed_tx_a store_tx_init_done in {} 761 0
+  gft_feed_tx_a host_tx_valid in {} 955 0
+  gft_feed_tx_a host_tx_word in {0-72} 1649 0
+  gft_feed_tx_a pcsrx_tx_link in {0} 639 0
+  gft_feed_tx_a pcsrx_tx_link in {1} 735 0
+  gft_feed_tx_a pcsrx_tx_link in {3} 1098 0
+  gft_feed_tx_a pcsrx_tx_link in {2 4} 1199 0
+  gft_feed_tx_a request_tx_valid in {} 984 0
+  gft_feed_tx_a request_tx_word in {66} 1525 0
+  gft_feed_tx_a request_tx_word in {67-69} 1630 0
+  gft_feed_tx_a request_tx_word in {0-8 13-25 27 30 33-39 44-45 47-48 50-53 55-57 60 62 70-72} 1727 0
+  gft_feed_tx_a request_tx_word in {9-12 26 28-29 31-32 40-43 46 49 54 58-59 61 63} 1785 0
+  gft_feed_tx_a store_tx_init_done in {} 593 0
   gft_feed_tx_a tx_gbx_block out {0-65} 1998 0
-  gft_feed_tx_a tx_host_ready out {} 1295 0
+  gft_feed_tx_a tx_host_ready out {} 1375 0
   gft_feed_tx_a tx_regs_events out {0-2} 1126 0
-  gft_feed_tx_a tx_request_ready out {} 1279 0
+  gft_feed_tx_a tx_request_ready out {} 1290 0
   gft_feed_tx_b gbx_tx_request in {} 512 20
-  gft_feed_tx_b host_tx_valid in {} 899 0
-  gft_feed_tx_b host_tx_word in {0-72} 1674 0
-  gft_feed_tx_b pcsrx_tx_link in {0-1} 649 0
-  gft_feed_tx_b pcsrx_tx_link in {2-4} 1236 0
-  gft_feed_tx_b request_tx_valid in {} 926 0
-  gft_feed_tx_b request_tx_word in {66-69} 1638 0
-  gft_feed_tx_b request_tx_word in {50 53 55 62 70-72} 1721 0
-  gft_feed_tx_b request_tx_word in {0-49 51-52 54 56-61 63} 1771 0
-  gft_feed_tx_b store_tx_init_done in {} 761 0
+  gft_feed_tx_b host_tx_valid in {} 955 0
+  gft_feed_tx_b host_tx_word in {68 71} 1649 0
+  gft_feed_tx_b host_tx_word in {0-67 69-70 72} 1698 0
+  gft_feed_tx_b pcsrx_tx_link in {0-1} 661 0
+  gft_feed_tx_b pcsrx_tx_link in {2 4} 1136 0
+  gft_feed_tx_b pcsrx_tx_link in {3} 1274 0
+  gft_feed_tx_b request_tx_valid in {} 984 0
+  gft_feed_tx_b request_tx_word in {66-69} 1630 0
+  gft_feed_tx_b request_tx_word in {0-8 13-25 27 30 35 38-39 44-45 47 51-53 55-57 60 62 70-72} 1727 0
+  gft_feed_tx_b request_tx_word in {9-12 26 28-29 31-34 36-37 40-43 46 48-50 54 58-59 61 63} 1785 0
+  gft_feed_tx_b store_tx_init_done in {} 593 0
   gft_feed_tx_b tx_gbx_block out {0-65} 1998 0
-  gft_feed_tx_b tx_host_ready out {} 1311 0
+  gft_feed_tx_b tx_host_ready out {} 1386 0
   gft_feed_tx_b tx_regs_events out {0-2} 1126 0
-  gft_feed_tx_b tx_request_ready out {} 1294 0
+  gft_feed_tx_b tx_request_ready out {} 1278 0
   gft_mac_rx_a macrx_regs_events out {25-29} 1428 0
-  gft_mac_rx_a macrx_tcprx_beat out {36-51 73 75 77} 589 0
-  gft_mac_rx_a macrx_tcprx_beat out {12-13 15 28-29 31 60-61 63 68-72 74} 657 0
-  gft_mac_rx_a macrx_tcprx_beat out {4 14 16-20 30 32-35 52 62 64-67 76} 713 0
-  gft_mac_rx_a macrx_tcprx_beat out {5-6 9 21-23 53-55 57} 774 0
-  gft_mac_rx_a macrx_tcprx_beat out {7-8 10-11 24-26 56 58} 847 0
-  gft_mac_rx_a macrx_tcprx_beat out {27 59} 904 0
-  gft_mac_rx_a macrx_tcprx_beat out {0-3} 1078 0
-  gft_mac_rx_a macrx_tcprx_valid out {} 647 0
-  gft_mac_rx_a pcsrx_macrx_valid in {} 735 0
-  gft_mac_rx_a pcsrx_macrx_xgmii in {0-2 4-6 34-35 39} 836 0
-  gft_mac_rx_a pcsrx_macrx_xgmii in {3 7-8 10 32-33 36-38 64 68} 901 0
-  gft_mac_rx_a pcsrx_macrx_xgmii in {9 11-19 24-27 31 40-43 62-63 69-71} 969 0
-  gft_mac_rx_a pcsrx_macrx_xgmii in {20 22 28-30 44-51 53 56-61 65-67} 1031 0
-  gft_mac_rx_a pcsrx_macrx_xgmii in {21 23 52 54-55} 1074 0
+  gft_mac_rx_a macrx_tcprx_beat out {36-51 68-75 77} 601 0
+  gft_mac_rx_a macrx_tcprx_beat out {12-17 28-31 60-64} 669 0
+  gft_mac_rx_a macrx_tcprx_beat out {4 18-19 24 32-35 52 65-67 76} 733 0
+  gft_mac_rx_a macrx_tcprx_beat out {5-9 20-23 25 53-57} 789 0
+  gft_mac_rx_a macrx_tcprx_beat out {10-11 26-27 58-59} 871 0
+  gft_mac_rx_a macrx_tcprx_beat out {0-3} 1082 0
+  gft_mac_rx_a macrx_tcprx_valid out {} 609 0
+  gft_mac_rx_a pcsrx_macrx_valid in {} 834 0
+  gft_mac_rx_a pcsrx_macrx_xgmii in {0-2 4-5} 804 0
+  gft_mac_rx_a pcsrx_macrx_xgmii in {3 6-7 34-39 64 68} 866 0
+  gft_mac_rx_a pcsrx_macrx_xgmii in {32-33} 907 0
+  gft_mac_rx_a pcsrx_macrx_xgmii in {16-19 24 28-30 40-43 60-63 65-67 69-71} 991 0
+  gft_mac_rx_a pcsrx_macrx_xgmii in {8-15 20-23 25-26 31 44-59} 1050 0
+  gft_mac_rx_a pcsrx_macrx_xgmii in {27} 1101 0
   gft_mac_rx_b macrx_regs_events out {25-29} 1428 0
-  gft_mac_rx_b macrx_tcprx_beat out {36-37 40-49 51 77} 552 0
-  gft_mac_rx_b macrx_tcprx_beat out {30 38-39 50 63 68-75} 616 0
-  gft_mac_rx_b macrx_tcprx_beat out {12-17 28-29 31-34 60-62 64-65 76} 681 0
-  gft_mac_rx_b macrx_tcprx_beat out {4-7 18-21 35 52-55 66-67} 743 0
-  gft_mac_rx_b macrx_tcprx_beat out {8-10 22-24 56-58} 819 0
-  gft_mac_rx_b macrx_tcprx_beat out {11 25-27 59} 887 0
-  gft_mac_rx_b macrx_tcprx_beat out {0-3} 1075 0
-  gft_mac_rx_b macrx_tcprx_valid out {} 555 0
-  gft_mac_rx_b pcsrx_macrx_valid in {} 845 0
-  gft_mac_rx_b pcsrx_macrx_xgmii in {0-7 34-36 39 64 68} 833 0
-  gft_mac_rx_b pcsrx_macrx_xgmii in {32-33 37-38} 875 0
-  gft_mac_rx_b pcsrx_macrx_xgmii in {12-15 24 28-30 44-47 56 60-63 65-67 69-71} 995 0
-  gft_mac_rx_b pcsrx_macrx_xgmii in {8-11 16-23 25-27 31 40-43 48-55 57-59} 1046 0
+  gft_mac_rx_b macrx_tcprx_beat out {37 40-42 44-51 74-75 77} 600 0
+  gft_mac_rx_b macrx_tcprx_beat out {14 16 29-32 36 38-39 43 68-73 76} 661 0
+  gft_mac_rx_b macrx_tcprx_beat out {4 12-13 15 17-19 28 33-35 60-65 67} 720 0
+  gft_mac_rx_b macrx_tcprx_beat out {5-6 20-21 24 52-53 66} 785 0
+  gft_mac_rx_b macrx_tcprx_beat out {7-11 22-23 25-27 54-57} 847 0
+  gft_mac_rx_b macrx_tcprx_beat out {58-59} 886 0
+  gft_mac_rx_b macrx_tcprx_beat out {0-3} 1087 0
+  gft_mac_rx_b macrx_tcprx_valid out {} 621 0
+  gft_mac_rx_b pcsrx_macrx_valid in {} 830 0
+  gft_mac_rx_b pcsrx_macrx_xgmii in {0-2 4-6 34-35 39 64} 819 0
+  gft_mac_rx_b pcsrx_macrx_xgmii in {3 7 32-33 36-38 68} 876 0
+  gft_mac_rx_b pcsrx_macrx_xgmii in {16-19 24-28 44-47 60-63 65-66 69-71} 1002 0
+  gft_mac_rx_b pcsrx_macrx_xgmii in {8-15 20-23 29-31 40-43 48-59 67} 1062 0
   gft_pcs_rx_a cfg_speed_25g in {} 512 20
   gft_pcs_rx_a gbx_pcsrx_block in {0-65} 512 20
   gft_pcs_rx_a gbx_pcsrx_valid in {} 512 20
-  gft_pcs_rx_a pcsrx_all_link out {0-1} 660 0
-  gft_pcs_rx_a pcsrx_all_link out {2 4} 1132 0
-  gft_pcs_rx_a pcsrx_all_link out {3} 1191 0
+  gft_pcs_rx_a pcsrx_all_link out {0} 639 0
+  gft_pcs_rx_a pcsrx_all_link out {1} 735 0
+  gft_pcs_rx_a pcsrx_all_link out {3} 1098 0
+  gft_pcs_rx_a pcsrx_all_link out {2 4} 1199 0
   gft_pcs_rx_a pcsrx_gbx_slip out {} 1998 0
-  gft_pcs_rx_a pcsrx_macrx_valid out {} 735 0
-  gft_pcs_rx_a pcsrx_macrx_xgmii out {0-2 4-6 34-35 39} 836 0
-  gft_pcs_rx_a pcsrx_macrx_xgmii out {3 7-8 10 32-33 36-38 64 68} 901 0
-  gft_pcs_rx_a pcsrx_macrx_xgmii out {9 11-19 24-27 31 40-43 62-63 69-71} 969 0
-  gft_pcs_rx_a pcsrx_macrx_xgmii out {20 22 28-30 44-51 53 56-61 65-67} 1031 0
-  gft_pcs_rx_a pcsrx_macrx_xgmii out {21 23 52 54-55} 1074 0
+  gft_pcs_rx_a pcsrx_macrx_valid out {} 834 0
+  gft_pcs_rx_a pcsrx_macrx_xgmii out {0-2 4-5} 804 0
+  gft_pcs_rx_a pcsrx_macrx_xgmii out {3 6-7 34-39 64 68} 866 0
+  gft_pcs_rx_a pcsrx_macrx_xgmii out {32-33} 907 0
+  gft_pcs_rx_a pcsrx_macrx_xgmii out {16-19 24 28-30 40-43 60-63 65-67 69-71} 991 0
+  gft_pcs_rx_a pcsrx_macrx_xgmii out {8-15 20-23 25-26 31 44-59} 1050 0
+  gft_pcs_rx_a pcsrx_macrx_xgmii out {27} 1101 0
   gft_pcs_rx_a pcsrx_regs_events out {30-31 33-34} 1428 0
   gft_pcs_rx_b cfg_speed_25g in {} 512 20
   gft_pcs_rx_b gbx_pcsrx_block in {0-65} 512 20
   gft_pcs_rx_b gbx_pcsrx_valid in {} 512 20
-  gft_pcs_rx_b pcsrx_all_link out {0-1} 649 0
-  gft_pcs_rx_b pcsrx_all_link out {2-4} 1236 0
+  gft_pcs_rx_b pcsrx_all_link out {0-1} 661 0
+  gft_pcs_rx_b pcsrx_all_link out {2 4} 1136 0
+  gft_pcs_rx_b pcsrx_all_link out {3} 1274 0
   gft_pcs_rx_b pcsrx_gbx_slip out {} 1998 0
-  gft_pcs_rx_b pcsrx_macrx_valid out {} 845 0
-  gft_pcs_rx_b pcsrx_macrx_xgmii out {0-7 34-36 39 64 68} 833 0
-  gft_pcs_rx_b pcsrx_macrx_xgmii out {32-33 37-38} 875 0
-  gft_pcs_rx_b pcsrx_macrx_xgmii out {12-15 24 28-30 44-47 56 60-63 65-67 69-71} 995 0
-  gft_pcs_rx_b pcsrx_macrx_xgmii out {8-11 16-23 25-27 31 40-43 48-55 57-59} 1046 0
+  gft_pcs_rx_b pcsrx_macrx_valid out {} 830 0
+  gft_pcs_rx_b pcsrx_macrx_xgmii out {0-2 4-6 34-35 39 64} 819 0
+  gft_pcs_rx_b pcsrx_macrx_xgmii out {3 7 32-33 36-38 68} 876 0
+  gft_pcs_rx_b pcsrx_macrx_xgmii out {16-19 24-28 44-47 60-63 65-66 69-71} 1002 0
+  gft_pcs_rx_b pcsrx_macrx_xgmii out {8-15 20-23 29-31 40-43 48-59 67} 1062 0
   gft_pcs_rx_b pcsrx_regs_events out {30-31 33-34} 1428 0
 }
