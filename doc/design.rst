@@ -109,6 +109,18 @@ pushes lane-aligned pre-blocks into a FIFO of four entries. A pre-block
 (``gft_preblock_t``) holds the bytes in their wire lanes, the lanes the CRC
 covers, the start lane and the position of the last byte before the FCS.
 
+The block builder pushes a frame's start block and the block after it in the
+cycle its build starts. For a frame with a TCP header, that second block
+holds the first header bytes (the destination address and the start of the
+source address), which depend on the session of the command that arrives in
+the same cycle. We push the block with those bytes left zero, and the frame
+control fills them in from the header unit's register when the block reaches
+the FIFO head. The block is loaded a cycle after the start at the earliest,
+and a start never leaves a block of an older frame in the FIFO, so the
+register holds the right frame's bytes by then. This keeps the 32-way session
+mux of the header out of the start cycle, where it used to run from the frame
+control through the header unit and the block builder into the FIFO.
+
 The last stage is one cycle with no register between units. In a cycle in
 which the gearbox requests a block, the frame builder merges the late and
 compensation bytes into the head pre-block, the MAC updates the CRC and inserts

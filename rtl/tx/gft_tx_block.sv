@@ -25,7 +25,6 @@ module gft_tx_block
     // Header
     input logic                      header_build_ts,
     input logic                      header_build_vlan,
-    input logic [         63:0]      header_build_first,
     input logic [HDR_BYTES-1:0][7:0] header_build_bytes,
 
     // Payload chunks
@@ -310,16 +309,18 @@ module gft_tx_block
     end
   end
 
-  // Start block and the block after it
+  // Start block and the block after it. The header bytes of the second block
+  // are left zero here, because the header unit has them only from the cycle
+  // after the start. The frame control merges them in at the FIFO head.
   always_comb begin
     block_frame_entry_second                   = '0;
     block_frame_entry_second.index             = BLK_W'(1);
     block_frame_entry_second.block.start_lane4 = frame_block_lane4;
     if (frame_block_lane4) begin
-      block_frame_entry_second.block.data = {header_build_first[31:0], GFT_SFD, {3{GFT_PREAMBLE}}};
+      block_frame_entry_second.block.data     = {32'h0, GFT_SFD, {3{GFT_PREAMBLE}}};
       block_frame_entry_second.block.crc_mask = 8'hf0;
     end else begin
-      block_frame_entry_second.block.data     = header_build_first;
+      block_frame_entry_second.block.data     = '0;
       block_frame_entry_second.block.crc_mask = 8'hff;
     end
   end

@@ -67,7 +67,6 @@ module gft_tx_frame
   logic                                           header_start;
   logic                                           header_ts;
   logic                                           header_vlan;
-  logic               [               63:0]       header_first;
   logic               [      HDR_BYTES-1:0][ 7:0] header_bytes;
   logic               [               31:0]       header_ack;
   logic               [               31:0]       header_right_edge;
@@ -148,6 +147,7 @@ module gft_tx_frame
       .build_header_start      (header_start),
       .header_frame_ack        (header_ack),
       .header_frame_right_edge (header_right_edge),
+      .header_frame_first      (header_bytes[7:0]),
       .frame_late_accept       (late_accept),
       .frame_late_desc         (late_desc),
       .frame_late_ts           (late_ts),
@@ -205,7 +205,6 @@ module gft_tx_frame
       .build_header_cmd        (build_cmd),
       .header_build_ts         (header_ts),
       .header_build_vlan       (header_vlan),
-      .header_build_first      (header_first),
       .header_build_bytes      (header_bytes),
       .header_frame_ack        (header_ack),
       .header_frame_right_edge (header_right_edge),
@@ -271,7 +270,6 @@ module gft_tx_frame
       .frame_block_stop        (build_stop),
       .header_build_ts         (header_ts),
       .header_build_vlan       (header_vlan),
-      .header_build_first      (header_first),
       .header_build_bytes      (header_bytes),
       .fetch_build_valid       (fetch_valid),
       .fetch_build_data        (fetch_data),

@@ -49,6 +49,7 @@ module gft_tx_frame_control
     output logic        build_header_start,
     input  logic [31:0] header_frame_ack,
     input  logic [31:0] header_frame_right_edge,
+    input  logic [63:0] header_frame_first,
 
     // Late fields
     output logic                                           frame_late_accept,
@@ -284,6 +285,23 @@ module gft_tx_frame_control
 
   assign order_on_wire = current.valid && current_is_order && current_started && !current_muted;
 
+  // The block after a header frame's start block comes from the block builder
+  // without its header bytes. The header register holds them from the cycle
+  // after the start until the next start, and a start never leaves an older
+  // frame's block in the FIFO, so they are put in here at the head.
+  logic        head_first;
+  logic [63:0] head_data;
+
+  assign head_first = head.index == BLK_W'(1) && current.cmd.kind != GFT_FRAME_HOST;
+
+  always_comb begin
+    head_data = head.block.data;
+    if (head_first) begin
+      head_data = head.block.data
+                  | (head.block.start_lane4 ? {header_frame_first[31:0], 32'h0} : header_frame_first);
+    end
+  end
+
   always_comb begin
     logic [GFT_LATE_FIELDS-1:0][63:0] values;
     logic [               15:0]       comp;
@@ -297,7 +315,7 @@ module gft_tx_frame_control
       end else if (head.comp_lane[j]) begin
         merged[8*j+:8] = j % 2 == 0 ? comp[15:8] : comp[7:0];
       end else begin
-        merged[8*j+:8] = head.block.data[8*j+:8];
+        merged[8*j+:8] = head_data[8*j+:8];
       end
     end
   end

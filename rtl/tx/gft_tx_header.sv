@@ -23,13 +23,12 @@ module gft_tx_header
     input logic             [15:0] rxbuf_frame_window   [GFT_SESSIONS],
 
     // Frame start
-    input  logic                  build_header_start,
+    input  logic           build_header_start,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gft_frame_cmd_t        build_header_cmd,
+    input  gft_frame_cmd_t build_header_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                  header_build_ts,
-    output logic                  header_build_vlan,
-    output logic           [63:0] header_build_first,
+    output logic           header_build_ts,
+    output logic           header_build_vlan,
 
     // Header of the frame being built, frame byte i in hdr[i]
     output logic [   HDR_BYTES-1:0][7:0] header_build_bytes,
@@ -49,16 +48,21 @@ module gft_tx_header
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Session fields that reach the header
-  gft_session_cfg_t start_cfg;
-  gft_session_cfg_t act_cfg;
+  gft_session_cfg_t        start_cfg;
+  gft_session_cfg_t        act_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             ts;
-  logic             vlan;
+  logic                    ts;
+  logic                    vlan;
+  logic             [63:0] start_first;
 
   assign start_cfg = sess_frame_cfg[build_header_cmd.session];
   assign header_build_ts = start_cfg.ts_en;
   assign header_build_vlan = start_cfg.vlan_en;
-  assign header_build_first = {
+  // The first word leaves the unit only from the header register. The frame
+  // control merges it into the block after the start block, which is loaded
+  // a cycle after the start at the earliest, so the word needs no path from
+  // the build command straight to an output.
+  assign start_first = {
     regs_frame_gcfg.local_mac[39:32],
     regs_frame_gcfg.local_mac[47:40],
     start_cfg.peer_mac[7:0],
@@ -350,7 +354,7 @@ module gft_tx_header
       start_window = rxbuf_frame_window[build_header_cmd.session];
       header_build_bytes <= '0;
       for (int b = 0; b < 8; b++) begin
-        header_build_bytes[b] <= header_build_first[8*b+:8];
+        header_build_bytes[b] <= start_first[8*b+:8];
       end
       header_build_bytes[8]  <= regs_frame_gcfg.local_mac[31:24];
       header_build_bytes[9]  <= regs_frame_gcfg.local_mac[23:16];
