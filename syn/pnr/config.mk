@@ -40,6 +40,13 @@ ifneq ($(CTS_MAX_SKEW),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew $(CTS_MAX_SKEW)
 endif
 
+# A unit whose outputs hang on inputs through logic alone may keep the ports of each such path
+# together on the die edge (GROUP_THROUGH_PORTS=1, a column of units.txt), because a die sized for
+# thousands of pins leaves them far apart otherwise.
+ifeq ($(GROUP_THROUGH_PORTS),1)
+export PRE_IO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/port_groups.tcl
+endif
+
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export PLACE_DENSITY ?= 0.55
