@@ -29,72 +29,201 @@
 #
 # unit port direction bits boundary early
 set port_budgets {
-  gft_feed_decide decide_out_cmd out {171} 797 0
-  gft_feed_decide decide_out_cmd out {165-167 169-170} 907 0
-  gft_feed_decide decide_out_cmd out {0-1} 1189 0
-  gft_feed_decide decide_out_cmd out {2-4} 1283 0
-  gft_feed_decide decide_out_cmd out {5 8} 1361 0
-  gft_feed_decide decide_out_cmd out {6-7 123-125 149} 1447 0
-  gft_feed_decide decide_out_cmd out {11 13 15-18 101 108-109 117 121-122 126 133 144} 1511 0
-  gft_feed_decide decide_out_cmd out {9-10 12 14 20 23 26 28 32 34-37 39 50-51 54 57-58 61 63 65-66 73 75 78-84 89-92 94-100 102 104-107 110-116 118-120 127-132 134-143 145-148 150-151 153-164 168} 1575 0
-  gft_feed_decide decide_out_cmd out {21 24-25 27 31 33 38 40-49 52-53 55-56 59-60 62 64 67-72 74 76-77 85-88 93 103 152} 1629 0
-  gft_feed_decide decide_out_cmd out {19 22 29-30} 1679 0
-  gft_feed_decide decide_out_flush out {3-6} 421 0
-  gft_feed_decide decide_out_flush out {0-2} 713 0
-  gft_feed_decide decide_parse_route out {2 5} 840 0
-  gft_feed_decide decide_parse_route out {0-1 3-4} 1144 0
-  gft_feed_decide decide_regs_events out {5-20} 1126 0
-  gft_feed_decide decide_regs_state out {8 80 144 151 208 223 287 294 302 351 366 430 437 494 498 509 573 588 652 715 731 795 858 874 938 1001-1002 1017 1081} 945 0
-  gft_feed_decide decide_regs_state out {0-4 12-13 16 24 26 30 65 72 74 83 132 141 143 145-150 155-156 159 167 169 173 207 209-212 215 217 226 232 275 283 286 288-293 307 309-310 312-313 316-317 350 352 355 358 360 363 369 375 426-427 429 431-436 445-446 450 452-453 455-457 493 495-497 499-501 503 506 512 559 570 572 574-579 581 597 637 641 644 646 655 658 660-661 704 707 709 713 716-718 720-722 739 741 745 779 787 789 798 845 847 855-856 859-862 866 870-872 882 884 888 922 932 935-936 941 986 988 998-999 1003-1004 1007-1009 1013-1014 1025 1027 1031 1065-1066 1075 1084 1129 1142} 1007 0
-  gft_feed_decide decide_regs_state out {5-7 10-11 14-15 17-19 25 29 64 66-67 69 75-78 89 93 128-129 131 134-137 139-140 153-154 158 160-162 170 172 213-214 218-220 233 236 271-274 277 284 296 298-299 304-305 311 314 353-354 356-357 361-362 364-365 367-368 381 414 416 418-419 439 441-443 447-448 459-460 504-505 507-508 510-511 518 523-524 557 561-566 568-569 580 582-583 585-586 589-591 596 598 600 602-603 636 638-640 642-643 649-650 662 665-666 700 711 719 723-726 728-729 732-735 740 743 746 780 784 792-793 803 805 808-809 843 849 852 854 863-865 867-869 873 875-877 883 889 923 930 933 937 939-940 946 948 951-952 987 989-990 992-993 995 997 1005-1006 1010-1012 1015-1016 1018-1020 1026 1029 1032 1067 1070 1073 1076 1078-1080 1089-1091 1094-1095 1130 1132-1138 1140-1141} 1068 0
-  gft_feed_decide decide_regs_state out {9 20-23 27-28 31 68 70-71 73 79 81-82 84-88 90-92 94-95 130 133 138 152 157 163-166 168 171 174 216 221-222 224-225 227-231 234-235 237-238 276 278-280 282 295 297 300-301 303 306 308 315 359 370-374 376-380 415 417 420-423 425 440 444 449 451 454 458 502 513-514 517 519-522 558 560 567 584 587 592-593 595 599 601 648 651 653-654 656-657 659 663-664 667 701-703 705-706 708 710 712 727 730 736-738 742 744 781-783 785-786 788 790-791 794 796-797 799-802 804 806-807 810 844 846 848 850-851 878-881 885-887 924-929 931 934 942-945 947 949-950 953 991 994 996 1021-1024 1028 1030 1068-1069 1071-1072 1074 1077 1082-1083 1085-1088 1092-1093 1096 1131 1139} 1129 0
-  gft_feed_decide decide_regs_state out {281 424 438 516 645 647 853} 1169 0
-  gft_feed_decide decide_regs_state out {515 594} 1237 0
-  gft_feed_decide decide_regs_state out {32-63 96-127 175-206 239-270 318-349 382-413 461-492 525-556 604-635 668-699 747-778 811-842 890-921 954-985 1033-1047 1049-1064 1097-1128} 1338 0
-  gft_feed_decide decide_regs_state out {142 285 428 571 714 857 1000 1048 1143} 1402 0
-  gft_feed_decide decide_request out {87} 802 0
-  gft_feed_decide decide_request out {84-86} 922 0
-  gft_feed_decide decide_request out {0} 1119 0
-  gft_feed_decide decide_request out {4-83} 1315 0
-  gft_feed_decide decide_store_alloc out {5-7} 524 0
-  gft_feed_decide decide_store_alloc out {0-4 8} 601 0
-  gft_feed_decide decide_store_alloc out {9} 669 0
-  gft_feed_decide decide_store_chain out {0-1 28-32} 597 0
-  gft_feed_decide decide_store_chain out {2-3 11 15-27} 663 0
-  gft_feed_decide decide_store_chain out {4-6 8 10 12-14} 723 0
-  gft_feed_decide decide_store_chain out {7 9} 771 0
-  gft_feed_decide out_decide_cmd_ready in {} 934 0
-  gft_feed_decide out_decide_flush_done in {0-7} 965 0
-  gft_feed_decide out_decide_resume in {64-67} 922 0
-  gft_feed_decide out_decide_resume in {0-63} 1345 0
-  gft_feed_decide out_decide_status in {0-3 5-6 8-9} 682 0
-  gft_feed_decide out_decide_status in {4 7} 718 0
-  gft_feed_decide parse_decide_route_req in {98 197} 1133 0
-  gft_feed_decide parse_decide_route_req in {0-93 95-97} 1345 0
-  gft_feed_decide parse_decide_route_req in {99-192 194-196} 1346 0
-  gft_feed_decide parse_decide_verdict in {1} 749 0
-  gft_feed_decide parse_decide_verdict in {3} 795 0
-  gft_feed_decide parse_decide_verdict in {2} 1175 0
-  gft_feed_decide parse_decide_verdict in {0} 1197 0
-  gft_feed_decide regs_decide_cfg in {3-9 11-15 48-55} 632 0
-  gft_feed_decide regs_decide_cfg in {0-2 10 56-58} 695 0
-  gft_feed_decide regs_decide_cfg in {59-60} 775 0
-  gft_feed_decide regs_decide_cfg in {61-62} 845 0
-  gft_feed_decide regs_decide_cfg in {63-65 67} 922 0
-  gft_feed_decide regs_decide_cfg in {17-23 25-28 31 33 35-39 42-45 47 66 178-181 190-193 196-201 203-205 214-217} 1030 0
-  gft_feed_decide regs_decide_cfg in {16 24 29-30 32 34 40-41 46 182-187 189 194-195 202 206-213 220-225} 1092 0
-  gft_feed_decide regs_decide_cfg in {68 188 218-219} 1128 0
-  gft_feed_decide regs_decide_cfg in {69-177 226-273} 1333 0
-  gft_feed_decide regs_decide_cmd in {66-70} 809 0
-  gft_feed_decide regs_decide_cmd in {64-65} 851 0
-  gft_feed_decide regs_decide_cmd in {0-63} 1357 0
-  gft_feed_decide request_decide_ready in {} 1314 0
-  gft_feed_decide store_decide_alloc in {0-3} 1012 0
-  gft_feed_decide store_decide_init_done in {} 593 0
-  gft_feed_decide store_decide_stored in {24} 773 0
-  gft_feed_decide store_decide_stored in {49} 805 0
-  gft_feed_decide store_decide_stored in {25-47} 1158 0
-  gft_feed_decide store_decide_stored in {0-22} 1164 0
+  gft_feed_decide_events alloc in {0-9} 1912 0
+  gft_feed_decide_events alloc_lose in {} 1855 0
+  gft_feed_decide_events answer_route in {0} 1799 0
+  gft_feed_decide_events answer_valid in {} 1821 0
+  gft_feed_decide_events chain_idle out {} 741 0
+  gft_feed_decide_events chain_push in {97} 1639 0
+  gft_feed_decide_events chain_push in {66-75} 1721 0
+  gft_feed_decide_events chain_push in {0-19 21-23 28-31 33-64 76-96} 1823 0
+  gft_feed_decide_events chain_push in {20 24-27} 1864 0
+  gft_feed_decide_events chain_push_count in {0-1} 1512 0
+  gft_feed_decide_events chain_reserved in {0-3} 914 0
+  gft_feed_decide_events decide_out_cmd out {171} 791 0
+  gft_feed_decide_events decide_out_cmd out {165-167 169-170} 916 0
+  gft_feed_decide_events decide_out_cmd out {0-1 3} 1173 0
+  gft_feed_decide_events decide_out_cmd out {2 4-5} 1249 0
+  gft_feed_decide_events decide_out_cmd out {6} 1288 0
+  gft_feed_decide_events decide_out_cmd out {7-8 150} 1412 0
+  gft_feed_decide_events decide_out_cmd out {11 13 15 17-18 101-149 151-158 160 162-164} 1503 0
+  gft_feed_decide_events decide_out_cmd out {9-10 12 14 16 19-36 40-54 56-58 60-71 73-74 76 78 81 86 89-93 95 97-100 159 161 168} 1573 0
+  gft_feed_decide_events decide_out_cmd out {37-39 55 59 72 75 77 79-80 82-85 87-88 94 96} 1614 0
+  gft_feed_decide_events decide_parse_route out {2} 786 0
+  gft_feed_decide_events decide_parse_route out {5} 848 0
+  gft_feed_decide_events decide_parse_route out {0-1 3-4} 1134 0
+  gft_feed_decide_events decide_regs_events out {0-20} 1125 0
+  gft_feed_decide_events decide_regs_state out {138 143 286 350 424 429 572 636 710 715 779 856 858 922 999 1001 1065 1142} 1125 0
+  gft_feed_decide_events decide_regs_state out {0 12 14 16 64 74 80 141 157 207 209 217 223 232 284 297 302 304 366 375 427 441 445 493 495 509 518 567 569-570 588 638 652 706-707 713 717 731 781 795 853 872 874 923 932 938 947 996 1013 1015 1017 1067 1075 1081} 1189 0
+  gft_feed_decide_events decide_regs_state out {8-9 17 19 66 78 85-95 130 132 140 145 152 155 159-160 162 210-212 221 228-229 231 233-235 237-238 271-273 281-283 288 290 294-295 298 300 305 351-352 360-361 367 371-374 376-381 417-418 420 426 431 442-444 448 494 503 510 514-515 517 519-521 524 558 561 568 573-574 581 583 585-586 589 591 593 595 599-601 603 639-640 643 646 658 660 662 666 702 705 716 719-720 722 724 728-730 732 734 787 789-790 792 794 804 806-808 810 844-845 848-850 860 867 871 873 875 877 924 935-937 939 943-946 948-953 992-993 1009-1010 1018 1020 1066 1068-1070 1072 1078 1086-1096 1129-1130 1134 1139-1140} 1250 0
+  gft_feed_decide_events decide_regs_state out {1-2 10 13 18 21-23 27-28 31 65 68-69 73 76 81-83 128-129 133-135 137 139 144 146-151 153 156 158 161 164 166 168 170-171 174 208 213-214 224-226 230 236 274-276 279 289 291-293 296 299 301 303 307-310 313-317 359 362-364 368-369 414-416 419 421 423 425 432-435 437 439-440 447 450-453 456-460 496-500 502 505 512 516 522-523 557 560 562 565 582 587 590 637 642 644-645 649 651 653-655 657 659 665 667 701 711 718 721 725-727 733 736 738 742-743 746 780 784 788 791 797-798 800-802 843 846-847 851-852 862-863 865 868 876 879 881 883 885-886 889 926-927 929-930 940-941 987-988 991 994-995 1003 1011-1012 1014 1019 1022 1024 1026 1028-1029 1032 1071 1073 1079-1080 1082-1084 1131-1132 1137} 1311 0
+  gft_feed_decide_events decide_regs_state out {3-7 11 15 20 24 26 29-30 67 70-72 75 77 79 84 131 136 154 163 167 169 172-173 215-216 218-220 222 227 277-278 280 287 306 312 353-358 365 370 422 430 436 438 446 449 455 501 504 506-508 511 513 559 563-564 566 575-580 584 592 596-598 602 641 647-648 650 656 663-664 700 703-704 708-709 712 723 735 739-741 744-745 782-783 785-786 793 796 799 803 805 809 854-855 859 861 864 866 869-870 878 882 884 887-888 925 928 931 933-934 942 986 989-990 997-998 1002 1004-1008 1016 1021 1025 1027 1030-1031 1074 1076-1077 1085 1133 1135-1136 1138 1141} 1372 0
+  gft_feed_decide_events decide_regs_state out {25 142 165 285 311 428 454 571 594 661 714 737 857 880 1000 1023 1143} 1440 0
+  gft_feed_decide_events decide_regs_state out {32-63 96-127 175-206 239-270 318-349 382-413 461-492 525-556 604-635 668-699 747-778 811-842 890-921 954-985 1033-1064 1097-1128} 1556 0
+  gft_feed_decide_events decide_request out {87} 716 0
+  gft_feed_decide_events decide_request out {84-86} 901 0
+  gft_feed_decide_events decide_request out {0} 1102 0
+  gft_feed_decide_events decide_request out {4-83} 1316 0
+  gft_feed_decide_events decide_store_alloc out {1 3 5-7} 560 0
+  gft_feed_decide_events decide_store_alloc out {0 2 4 8} 617 0
+  gft_feed_decide_events decide_store_alloc out {9} 668 0
+  gft_feed_decide_events decide_store_chain out {16 18 28-32} 604 0
+  gft_feed_decide_events decide_store_chain out {0-3 10-15 17 19-27} 663 0
+  gft_feed_decide_events decide_store_chain out {4-8} 740 0
+  gft_feed_decide_events decide_store_chain out {9} 841 0
+  gft_feed_decide_events done_event in {193} 568 0
+  gft_feed_decide_events done_event in {194-195 197} 770 0
+  gft_feed_decide_events done_event in {196} 836 0
+  gft_feed_decide_events done_event in {0 190-192} 993 0
+  gft_feed_decide_events done_retry in {} 1387 0
+  gft_feed_decide_events feed_busy in {0 2-7} 1005 0
+  gft_feed_decide_events feed_busy in {1} 1053 0
+  gft_feed_decide_events feed_busy_early in {0-3 5-6} 816 0
+  gft_feed_decide_events feed_busy_early in {4 7} 880 0
+  gft_feed_decide_events feed_view in {132-133 136-138 274-275 278-280 416-417 420-422 558-559 562-564 700-701 704-706 842-843 846-848 984-985 988-990 1126-1127 1130-1132} 629 0
+  gft_feed_decide_events feed_view in {0 140-142 206 216 282 284 348 424-426 490 566-568 632 708-710 774 850-852 916 926 992-994 1058 1134-1135} 826 0
+  gft_feed_decide_events feed_view in {8 12 14 16-17 19 64 66 74 80 86 88-92 95 144 151 156 158 161 208 222 228 230-234 237 270 281 283 286 292 295-296 298 300 302-303 349-350 358-359 364-365 369-370 372-376 378-379 418-419 428 438-442 445 491-492 500 506 514-518 521 555 565 570 579 581-582 584-585 587 589 591 595-596 599 634 642 648 654 656 658 662 702-703 712 717 719 723-727 729 776 782 784 790 799 801-802 805 839-840 844-845 854 865-869 871 917-918 929-933 937-938 940-944 946-947 986-987 1002 1006 1008 1010-1011 1013 1059-1060 1068 1074 1080 1082-1086 1088-1089 1122-1123} 887 0
+  gft_feed_decide_events feed_view in {1-2 7 9-10 13 15 18 20-24 26-31 65 67-69 71 73 76-79 81-83 85 87 93-94 128-131 134-135 139 143 145-150 152-155 157 159-160 163 165-167 169-171 173 207 209-213 215 217 219-221 223-225 227 229 235-236 271-273 287-291 293-294 297 299 301 304-308 310-315 352-353 357 360-363 366-368 371 377 412-415 423 429-434 436-437 443-444 446-450 452-457 493-497 499 502-504 507-509 511-513 519-520 554 557 560-561 569 572-575 577-578 583 586 588 593 597 633 635-641 643 645-647 649-653 655 659-661 663 697-699 707 711 713-716 720-722 728 730-731 733 735 737-739 741 775 779 781 783 785-789 791-793 795-797 803-804 838 841 855-859 861-863 870 872-873 875-877 879-881 883 919-921 923-925 927 934-936 939 945 981-983 991 996 1001 1003-1005 1007 1009 1012 1014-1015 1017-1019 1021-1025 1061-1066 1071-1073 1075-1077 1079 1081 1087 1124-1125 1133} 948 0
+  gft_feed_decide_events feed_view in {3-6 11 25 70 72 75 84 162 164 168 172 214 218 226 276-277 285 309 351 354-356 427 435 451 498 501 505 510 556 571 576 580 592 594 598 644 657 696 718 734 736 740 777-778 780 794 798 800 849 853 860 864 874 878 882 922 928 980 995 997-1000 1016 1020 1067 1069-1070 1078 1128-1129} 1006 0
+  gft_feed_decide_events feed_view in {32-63 96-127 175 177 179-180 182-185 187 189-194 199-200 204 238-243 245-246 248-250 253-258 262-266 317 319 321-322 324-325 327-329 331-336 340-342 344 346 380-385 387-388 390-392 395-400 404-408 458-459 461 463-464 466 469 471 473-478 483-484 488 522-530 532-534 537-542 546-550 590 601-603 605-606 608 611-613 615-620 625-626 630 664-672 674-676 679-684 688-692 694 732 742-751 753-762 764 766-772 806-811 813-818 821-826 830-834 885-890 892-893 895-897 899-904 908-910 912-914 948-956 958-960 963-968 971-976 1027 1029 1031-1032 1034-1035 1037-1039 1041-1046 1051-1052 1054 1056 1090-1102 1105-1110 1113-1118} 1077 0
+  gft_feed_decide_events feed_view in {174 176 178 181 186 188 195-198 201-203 205 244 247 251-252 259-261 267-269 316 318 320 323 326 330 337-339 343 345 347 386 389 393-394 401-403 409-411 460 462 465 467-468 470 472 479-482 485-487 489 531 535-536 543-545 551-553 600 604 607 609-610 614 621-624 627-629 631 673 677-678 685-687 693 695 752 763 765 773 812 819-820 827-829 835-837 884 891 894 898 905-907 911 915 957 961-962 969-970 977-979 1026 1028 1030 1033 1036 1040 1047-1050 1053 1055 1057 1103-1104 1111-1112 1119-1121} 1114 0
+  gft_feed_decide_events gap_ended in {} 1664 0
+  gft_feed_decide_events host_flush in {} 1510 0
+  gft_feed_decide_events mismatch in {} 1616 0
+  gft_feed_decide_events out_decide_cmd_ready in {} 987 0
+  gft_feed_decide_events out_decide_flush_done in {2} 848 0
+  gft_feed_decide_events out_decide_flush_done in {0-1 3-7} 990 0
+  gft_feed_decide_events out_decide_resume in {64-67} 841 0
+  gft_feed_decide_events out_decide_resume in {0-3 12 16 56 58} 1244 0
+  gft_feed_decide_events out_decide_resume in {4-11 13-15 17-55 57 59-63} 1320 0
+  gft_feed_decide_events out_level out {0-2} 692 0
+  gft_feed_decide_events out_push in {37-100 170} 1767 0
+  gft_feed_decide_events out_push in {9-36 165-169} 1835 0
+  gft_feed_decide_events out_push in {0-8 101-164} 1893 0
+  gft_feed_decide_events out_push_count in {0} 1456 0
+  gft_feed_decide_events out_reserved in {0-1} 787 0
+  gft_feed_decide_events parse_decide_route_req in {197} 1140 0
+  gft_feed_decide_events parse_decide_route_req in {98} 1149 0
+  gft_feed_decide_events parse_decide_route_req in {0-93 95-97 99-192 194-196} 1347 0
+  gft_feed_decide_events parse_decide_verdict in {3} 777 0
+  gft_feed_decide_events parse_decide_verdict in {1} 806 0
+  gft_feed_decide_events parse_decide_verdict in {2} 1168 0
+  gft_feed_decide_events parse_decide_verdict in {0} 1188 0
+  gft_feed_decide_events pipe_events in {6 11-15} 1740 0
+  gft_feed_decide_events pipe_events in {5 7 9-10 16-18} 1844 0
+  gft_feed_decide_events pipe_events in {8 20} 1906 0
+  gft_feed_decide_events record in {128-130} 1496 0
+  gft_feed_decide_events record in {0-127 134-136 138 140} 1722 0
+  gft_feed_decide_events record in {137 139} 1820 0
+  gft_feed_decide_events record_valid in {} 1150 0
+  gft_feed_decide_events regs_decide_cmd in {64-70} 828 0
+  gft_feed_decide_events regs_decide_cmd in {0-63} 1354 0
+  gft_feed_decide_events request in {87} 1532 0
+  gft_feed_decide_events request in {0-3 20-86} 1785 0
+  gft_feed_decide_events request in {4-19} 2002 0
+  gft_feed_decide_events request_decide_ready in {} 1317 0
+  gft_feed_decide_events select_event out {9-58 187-189 197} 2002 0
+  gft_feed_decide_events select_event out {0-6 8 59-122 124 126-130 133-135 137-148 150 152 154-156 159-160 162 167-168 170-175 177-180 184-186 190-196} 2079 0
+  gft_feed_decide_events select_event out {123 125 131-132 136 149 151 153 157-158 161 163-166 169 176 181-183} 2117 0
+  gft_feed_decide_events store_decide_alloc in {2-3} 985 0
+  gft_feed_decide_events store_decide_alloc in {0-1} 1080 0
+  gft_feed_decide_events store_decide_stored in {49} 717 0
+  gft_feed_decide_events store_decide_stored in {24} 755 0
+  gft_feed_decide_events store_decide_stored in {0-22} 1154 0
+  gft_feed_decide_events store_decide_stored in {25-47} 1179 0
+  gft_feed_decide_events stored_before_learn out {} 846 0
+  gft_feed_decide_events timer_in_pipe in {} 820 0
+  gft_feed_decide_events timer_run out {0-7} 1288 0
+  gft_feed_decide_events timer_zero in {0-7} 778 0
+  gft_feed_decide_pipe alloc out {0-9} 1912 0
+  gft_feed_decide_pipe alloc_lose out {} 1855 0
+  gft_feed_decide_pipe answer_route out {0} 1799 0
+  gft_feed_decide_pipe answer_valid out {} 1821 0
+  gft_feed_decide_pipe chain_idle in {} 741 0
+  gft_feed_decide_pipe chain_push out {97} 1639 0
+  gft_feed_decide_pipe chain_push out {66-75} 1721 0
+  gft_feed_decide_pipe chain_push out {0-19 21-23 28-31 33-64 76-96} 1823 0
+  gft_feed_decide_pipe chain_push out {20 24-27} 1864 0
+  gft_feed_decide_pipe chain_push_count out {0-1} 1512 0
+  gft_feed_decide_pipe chain_reserved out {0-3} 914 0
+  gft_feed_decide_pipe decide_out_cmd in {171} 791 0
+  gft_feed_decide_pipe decide_out_cmd in {165-167 169-170} 916 0
+  gft_feed_decide_pipe decide_out_cmd in {0-1 3} 1173 0
+  gft_feed_decide_pipe decide_out_cmd in {2 4-5} 1249 0
+  gft_feed_decide_pipe decide_out_cmd in {6} 1288 0
+  gft_feed_decide_pipe decide_out_cmd in {7-8 150} 1412 0
+  gft_feed_decide_pipe decide_out_cmd in {11 13 15 17-18 101-149 151-158 160 162-164} 1503 0
+  gft_feed_decide_pipe decide_out_cmd in {9-10 12 14 16 19-36 40-54 56-58 60-71 73-74 76 78 81 86 89-93 95 97-100 159 161 168} 1573 0
+  gft_feed_decide_pipe decide_out_cmd in {37-39 55 59 72 75 77 79-80 82-85 87-88 94 96} 1614 0
+  gft_feed_decide_pipe decide_out_flush out {3-6} 456 0
+  gft_feed_decide_pipe decide_out_flush out {0-1} 686 0
+  gft_feed_decide_pipe decide_out_flush out {2} 738 0
+  gft_feed_decide_pipe done_event out {193} 568 0
+  gft_feed_decide_pipe done_event out {194-195 197} 770 0
+  gft_feed_decide_pipe done_event out {196} 836 0
+  gft_feed_decide_pipe done_event out {0 190-192} 993 0
+  gft_feed_decide_pipe done_retry out {} 1387 0
+  gft_feed_decide_pipe events out {6 11-15} 1740 0
+  gft_feed_decide_pipe events out {5 7 9-10 16-18} 1844 0
+  gft_feed_decide_pipe events out {8 20} 1906 0
+  gft_feed_decide_pipe feed_busy out {0 2-7} 1005 0
+  gft_feed_decide_pipe feed_busy out {1} 1053 0
+  gft_feed_decide_pipe feed_busy_early out {0-3 5-6} 816 0
+  gft_feed_decide_pipe feed_busy_early out {4 7} 880 0
+  gft_feed_decide_pipe feed_view out {132-133 136-138 274-275 278-280 416-417 420-422 558-559 562-564 700-701 704-706 842-843 846-848 984-985 988-990 1126-1127 1130-1132} 629 0
+  gft_feed_decide_pipe feed_view out {0 140-142 206 216 282 284 348 424-426 490 566-568 632 708-710 774 850-852 916 926 992-994 1058 1134-1135} 826 0
+  gft_feed_decide_pipe feed_view out {8 12 14 16-17 19 64 66 74 80 86 88-92 95 144 151 156 158 161 208 222 228 230-234 237 270 281 283 286 292 295-296 298 300 302-303 349-350 358-359 364-365 369-370 372-376 378-379 418-419 428 438-442 445 491-492 500 506 514-518 521 555 565 570 579 581-582 584-585 587 589 591 595-596 599 634 642 648 654 656 658 662 702-703 712 717 719 723-727 729 776 782 784 790 799 801-802 805 839-840 844-845 854 865-869 871 917-918 929-933 937-938 940-944 946-947 986-987 1002 1006 1008 1010-1011 1013 1059-1060 1068 1074 1080 1082-1086 1088-1089 1122-1123} 887 0
+  gft_feed_decide_pipe feed_view out {1-2 7 9-10 13 15 18 20-24 26-31 65 67-69 71 73 76-79 81-83 85 87 93-94 128-131 134-135 139 143 145-150 152-155 157 159-160 163 165-167 169-171 173 207 209-213 215 217 219-221 223-225 227 229 235-236 271-273 287-291 293-294 297 299 301 304-308 310-315 352-353 357 360-363 366-368 371 377 412-415 423 429-434 436-437 443-444 446-450 452-457 493-497 499 502-504 507-509 511-513 519-520 554 557 560-561 569 572-575 577-578 583 586 588 593 597 633 635-641 643 645-647 649-653 655 659-661 663 697-699 707 711 713-716 720-722 728 730-731 733 735 737-739 741 775 779 781 783 785-789 791-793 795-797 803-804 838 841 855-859 861-863 870 872-873 875-877 879-881 883 919-921 923-925 927 934-936 939 945 981-983 991 996 1001 1003-1005 1007 1009 1012 1014-1015 1017-1019 1021-1025 1061-1066 1071-1073 1075-1077 1079 1081 1087 1124-1125 1133} 948 0
+  gft_feed_decide_pipe feed_view out {3-6 11 25 70 72 75 84 162 164 168 172 214 218 226 276-277 285 309 351 354-356 427 435 451 498 501 505 510 556 571 576 580 592 594 598 644 657 696 718 734 736 740 777-778 780 794 798 800 849 853 860 864 874 878 882 922 928 980 995 997-1000 1016 1020 1067 1069-1070 1078 1128-1129} 1006 0
+  gft_feed_decide_pipe feed_view out {32-63 96-127 175 177 179-180 182-185 187 189-194 199-200 204 238-243 245-246 248-250 253-258 262-266 317 319 321-322 324-325 327-329 331-336 340-342 344 346 380-385 387-388 390-392 395-400 404-408 458-459 461 463-464 466 469 471 473-478 483-484 488 522-530 532-534 537-542 546-550 590 601-603 605-606 608 611-613 615-620 625-626 630 664-672 674-676 679-684 688-692 694 732 742-751 753-762 764 766-772 806-811 813-818 821-826 830-834 885-890 892-893 895-897 899-904 908-910 912-914 948-956 958-960 963-968 971-976 1027 1029 1031-1032 1034-1035 1037-1039 1041-1046 1051-1052 1054 1056 1090-1102 1105-1110 1113-1118} 1077 0
+  gft_feed_decide_pipe feed_view out {174 176 178 181 186 188 195-198 201-203 205 244 247 251-252 259-261 267-269 316 318 320 323 326 330 337-339 343 345 347 386 389 393-394 401-403 409-411 460 462 465 467-468 470 472 479-482 485-487 489 531 535-536 543-545 551-553 600 604 607 609-610 614 621-624 627-629 631 673 677-678 685-687 693 695 752 763 765 773 812 819-820 827-829 835-837 884 891 894 898 905-907 911 915 957 961-962 969-970 977-979 1026 1028 1030 1033 1036 1040 1047-1050 1053 1055 1057 1103-1104 1111-1112 1119-1121} 1114 0
+  gft_feed_decide_pipe gap_ended out {} 1664 0
+  gft_feed_decide_pipe host_flush out {} 1510 0
+  gft_feed_decide_pipe mismatch out {} 1616 0
+  gft_feed_decide_pipe out_decide_cmd_ready in {} 987 0
+  gft_feed_decide_pipe out_decide_status in {0-5 9} 633 0
+  gft_feed_decide_pipe out_decide_status in {6-8} 667 0
+  gft_feed_decide_pipe out_level in {0-2} 692 0
+  gft_feed_decide_pipe out_push out {37-100 170} 1767 0
+  gft_feed_decide_pipe out_push out {9-36 165-169} 1835 0
+  gft_feed_decide_pipe out_push out {0-8 101-164} 1893 0
+  gft_feed_decide_pipe out_push_count out {0} 1456 0
+  gft_feed_decide_pipe out_reserved out {0-1} 787 0
+  gft_feed_decide_pipe record out {128-130} 1496 0
+  gft_feed_decide_pipe record out {0-127 134-136 138 140} 1722 0
+  gft_feed_decide_pipe record out {137 139} 1820 0
+  gft_feed_decide_pipe record_valid out {} 1150 0
+  gft_feed_decide_pipe regs_decide_cfg in {4-5 7-9 11-14 48-55} 606 0
+  gft_feed_decide_pipe regs_decide_cfg in {0-2 15 56-58} 666 0
+  gft_feed_decide_pipe regs_decide_cfg in {59-60} 727 0
+  gft_feed_decide_pipe regs_decide_cfg in {61-62} 797 0
+  gft_feed_decide_pipe regs_decide_cfg in {20 63-64} 888 0
+  gft_feed_decide_pipe regs_decide_cfg in {17-19 21-31 33-47 65-67} 950 0
+  gft_feed_decide_pipe regs_decide_cfg in {16 32 178-181 185 198-205 210 212-213} 1024 0
+  gft_feed_decide_pipe regs_decide_cfg in {182-184 186-187 189-197 206-209 211 214-220 222-225} 1085 0
+  gft_feed_decide_pipe regs_decide_cfg in {68 188 221} 1125 0
+  gft_feed_decide_pipe regs_decide_cfg in {69-177 226-273} 1335 0
+  gft_feed_decide_pipe request out {87} 1532 0
+  gft_feed_decide_pipe request out {0-3 20-86} 1785 0
+  gft_feed_decide_pipe request out {4-19} 2002 0
+  gft_feed_decide_pipe select_event in {9-58 187-189 197} 2002 0
+  gft_feed_decide_pipe select_event in {0-6 8 59-122 124 126-130 133-135 137-148 150 152 154-156 159-160 162 167-168 170-175 177-180 184-186 190-196} 2079 0
+  gft_feed_decide_pipe select_event in {123 125 131-132 136 149 151 153 157-158 161 163-166 169 176 181-183} 2117 0
+  gft_feed_decide_pipe store_decide_init_done in {} 660 0
+  gft_feed_decide_pipe stored_before_learn in {} 846 0
+  gft_feed_decide_pipe timer_in_pipe out {} 820 0
+  gft_feed_decide_pipe timer_load out {} 1542 0
+  gft_feed_decide_pipe timer_load_value out {1-15} 1826 0
+  gft_feed_decide_pipe timer_load_value out {0} 1877 0
+  gft_feed_decide_pipe timer_zero in {0-7} 778 0
+  gft_feed_decide_timers load_feed in {0-2} 993 0
+  gft_feed_decide_timers load_valid in {} 1542 0
+  gft_feed_decide_timers load_value in {1-15} 1826 0
+  gft_feed_decide_timers load_value in {0} 1877 0
+  gft_feed_decide_timers tick_period in {4-14} 606 0
+  gft_feed_decide_timers tick_period in {0-3 15} 666 0
+  gft_feed_decide_timers timer_run in {0-7} 1288 0
+  gft_feed_decide_timers timer_zero out {0-7} 778 0
   gft_feed_host host_regs_events out {0} 1151 0
   gft_feed_host host_regs_line_events out {3 21} 1126 0
   gft_feed_host host_rx_tdata out {0-63} 1998 0
@@ -109,177 +238,183 @@ set port_budgets {
   gft_feed_host host_tx_tready out {} 1998 0
   gft_feed_host host_tx_tuser in {} 512 20
   gft_feed_host host_tx_tvalid in {} 512 20
-  gft_feed_host host_tx_valid out {0-1} 955 0
-  gft_feed_host host_tx_word out {0-72 141 144} 1649 0
-  gft_feed_host host_tx_word out {73-140 142-143 145} 1698 0
-  gft_feed_host macrx_host_beat in {115 118-120 122-129 152-153 155} 600 0
-  gft_feed_host macrx_host_beat in {36-51 68-75 77} 601 0
-  gft_feed_host macrx_host_beat in {92 94 107-110 114 116-117 121 146-151 154} 661 0
-  gft_feed_host macrx_host_beat in {12-17 28-31 60-64} 669 0
-  gft_feed_host macrx_host_beat in {82 90-91 93 95-97 106 111-113 138-143 145} 720 0
-  gft_feed_host macrx_host_beat in {4 18-19 24 32-35 52 65-67 76} 733 0
-  gft_feed_host macrx_host_beat in {83-84 98-99 102 130-131 144} 785 0
-  gft_feed_host macrx_host_beat in {5-9 20-23 25 53-57} 789 0
-  gft_feed_host macrx_host_beat in {85-89 100-101 103-105 132-135} 847 0
-  gft_feed_host macrx_host_beat in {10-11 26-27 58-59} 871 0
-  gft_feed_host macrx_host_beat in {136-137} 886 0
-  gft_feed_host macrx_host_beat in {0-3} 1082 0
-  gft_feed_host macrx_host_beat in {78-81} 1087 0
-  gft_feed_host macrx_host_valid in {0} 609 0
-  gft_feed_host macrx_host_valid in {1} 621 0
-  gft_feed_host parse_host_keep in {1} 797 0
-  gft_feed_host parse_host_keep in {0} 798 0
-  gft_feed_host parse_host_valid in {1} 770 0
-  gft_feed_host parse_host_valid in {0} 776 0
-  gft_feed_host store_host_init_done in {} 593 0
-  gft_feed_host tx_host_ready in {0} 1375 0
-  gft_feed_host tx_host_ready in {1} 1386 0
-  gft_feed_out decide_out_cmd in {171} 797 0
-  gft_feed_out decide_out_cmd in {165-167 169-170} 907 0
-  gft_feed_out decide_out_cmd in {0-1} 1189 0
-  gft_feed_out decide_out_cmd in {2-4} 1283 0
-  gft_feed_out decide_out_cmd in {5 8} 1361 0
-  gft_feed_out decide_out_cmd in {6-7 123-125 149} 1447 0
-  gft_feed_out decide_out_cmd in {11 13 15-18 101 108-109 117 121-122 126 133 144} 1511 0
-  gft_feed_out decide_out_cmd in {9-10 12 14 20 23 26 28 32 34-37 39 50-51 54 57-58 61 63 65-66 73 75 78-84 89-92 94-100 102 104-107 110-116 118-120 127-132 134-143 145-148 150-151 153-164 168} 1575 0
-  gft_feed_out decide_out_cmd in {21 24-25 27 31 33 38 40-49 52-53 55-56 59-60 62 64 67-72 74 76-77 85-88 93 103 152} 1629 0
-  gft_feed_out decide_out_cmd in {19 22 29-30} 1679 0
-  gft_feed_out decide_out_flush in {3-6} 421 0
-  gft_feed_out decide_out_flush in {0-2} 713 0
-  gft_feed_out out_decide_cmd_ready out {} 934 0
-  gft_feed_out out_decide_flush_done out {0-7} 965 0
-  gft_feed_out out_decide_resume out {64-67} 922 0
-  gft_feed_out out_decide_resume out {0-63} 1345 0
-  gft_feed_out out_decide_status out {0-3 5-6 8-9} 682 0
-  gft_feed_out out_decide_status out {4 7} 718 0
-  gft_feed_out out_regs_events out {1-4} 1126 0
+  gft_feed_host host_tx_valid out {0-1} 963 0
+  gft_feed_host host_tx_word out {0-72 75 77-91 93-102 104-145} 1679 0
+  gft_feed_host host_tx_word out {73-74 76 92 103} 1721 0
+  gft_feed_host macrx_host_beat in {114-129 155} 547 0
+  gft_feed_host macrx_host_beat in {36-51 77} 557 0
+  gft_feed_host macrx_host_beat in {107 138 146-153} 612 0
+  gft_feed_host macrx_host_beat in {12-13 15 29-32 60-64 66 68-75} 637 0
+  gft_feed_host macrx_host_beat in {82-83 90-95 97-99 106 108-111 130-131 139-143 154} 687 0
+  gft_feed_host macrx_host_beat in {14 16-18 28 33-35 65 76} 693 0
+  gft_feed_host macrx_host_beat in {84 96 112-113 144-145} 735 0
+  gft_feed_host macrx_host_beat in {4-6 19-21 52-54 67} 755 0
+  gft_feed_host macrx_host_beat in {85-87 89 100-104 132-136} 817 0
+  gft_feed_host macrx_host_beat in {7-9 11 22-25 55-57} 820 0
+  gft_feed_host macrx_host_beat in {88 105 137} 883 0
+  gft_feed_host macrx_host_beat in {10 26-27 58-59} 897 0
+  gft_feed_host macrx_host_beat in {0-3 78-81} 1085 0
+  gft_feed_host macrx_host_valid in {1} 623 0
+  gft_feed_host macrx_host_valid in {0} 654 0
+  gft_feed_host parse_host_keep in {1} 798 0
+  gft_feed_host parse_host_keep in {0} 827 0
+  gft_feed_host parse_host_valid in {1} 776 0
+  gft_feed_host parse_host_valid in {0} 800 0
+  gft_feed_host store_host_init_done in {} 660 0
+  gft_feed_host tx_host_ready in {0} 1353 0
+  gft_feed_host tx_host_ready in {1} 1374 0
+  gft_feed_out decide_out_cmd in {171} 791 0
+  gft_feed_out decide_out_cmd in {165-167 169-170} 916 0
+  gft_feed_out decide_out_cmd in {0-1 3} 1173 0
+  gft_feed_out decide_out_cmd in {2 4-5} 1249 0
+  gft_feed_out decide_out_cmd in {6} 1288 0
+  gft_feed_out decide_out_cmd in {7-8 150} 1412 0
+  gft_feed_out decide_out_cmd in {11 13 15 17-18 101-149 151-158 160 162-164} 1503 0
+  gft_feed_out decide_out_cmd in {9-10 12 14 16 19-36 40-54 56-58 60-71 73-74 76 78 81 86 89-93 95 97-100 159 161 168} 1573 0
+  gft_feed_out decide_out_cmd in {37-39 55 59 72 75 77 79-80 82-85 87-88 94 96} 1614 0
+  gft_feed_out decide_out_flush in {3-6} 456 0
+  gft_feed_out decide_out_flush in {0-1} 686 0
+  gft_feed_out decide_out_flush in {2} 738 0
+  gft_feed_out out_decide_cmd_ready out {} 987 0
+  gft_feed_out out_decide_flush_done out {2} 848 0
+  gft_feed_out out_decide_flush_done out {0-1 3-7} 990 0
+  gft_feed_out out_decide_resume out {64-67} 841 0
+  gft_feed_out out_decide_resume out {0-3 12 16 56 58} 1244 0
+  gft_feed_out out_decide_resume out {4-11 13-15 17-55 57 59-63} 1320 0
+  gft_feed_out out_decide_status out {0-5 9} 633 0
+  gft_feed_out out_decide_status out {6-8} 667 0
+  gft_feed_out out_regs_events out {1-4} 1124 0
   gft_feed_out out_stg_tdata out {0-127} 1998 0
   gft_feed_out out_stg_tkeep out {0-15} 1998 0
   gft_feed_out out_stg_tlast out {} 1998 0
   gft_feed_out out_stg_tuser out {0-71} 1998 0
   gft_feed_out out_stg_tvalid out {} 1998 0
-  gft_feed_out out_store_drop out {} 427 0
-  gft_feed_out out_store_read out {31} 771 0
-  gft_feed_out out_store_read out {19-27} 953 0
-  gft_feed_out out_store_read out {0-18} 1315 0
-  gft_feed_out out_store_read out {28-30} 1388 0
-  gft_feed_out out_store_ready out {} 718 0
-  gft_feed_out parse_out_valid in {0} 606 0
-  gft_feed_out parse_out_valid in {1} 608 0
-  gft_feed_out parse_out_word in {68} 687 0
-  gft_feed_out parse_out_word in {138} 688 0
-  gft_feed_out parse_out_word in {65-67 69} 922 0
-  gft_feed_out parse_out_word in {135-137 139} 923 0
-  gft_feed_out parse_out_word in {1-31 33-59 61-62 64} 1044 0
-  gft_feed_out parse_out_word in {71-134} 1060 0
-  gft_feed_out parse_out_word in {70} 1095 0
-  gft_feed_out parse_out_word in {0 32 60 63} 1096 0
+  gft_feed_out out_store_drop out {} 379 0
+  gft_feed_out out_store_read out {31} 794 0
+  gft_feed_out out_store_read out {19-27} 962 0
+  gft_feed_out out_store_read out {0-18 30} 1343 0
+  gft_feed_out out_store_read out {28-29} 1384 0
+  gft_feed_out out_store_ready out {} 760 0
+  gft_feed_out parse_out_valid in {1} 631 0
+  gft_feed_out parse_out_valid in {0} 632 0
+  gft_feed_out parse_out_word in {68} 708 0
+  gft_feed_out parse_out_word in {138} 712 0
+  gft_feed_out parse_out_word in {139} 884 0
+  gft_feed_out parse_out_word in {64-65 69} 917 0
+  gft_feed_out parse_out_word in {134-136} 950 0
+  gft_feed_out parse_out_word in {66} 953 0
+  gft_feed_out parse_out_word in {70-80 82-93 96 98 100-114 116-119 122-125 129-130 132 137} 1059 0
+  gft_feed_out parse_out_word in {0-10 12-23 26 28 30-49 52-55 58-60 62 67} 1061 0
+  gft_feed_out parse_out_word in {11 24-25 27 29 50-51 56-57 61 63} 1097 0
+  gft_feed_out parse_out_word in {81 94-95 97 99 115 120-121 126-128 131 133} 1108 0
   gft_feed_out stg_out_tready in {} 512 20
-  gft_feed_out store_out_read_ready in {} 1303 0
-  gft_feed_out store_out_valid in {} 882 0
-  gft_feed_out store_out_word in {8-12 24-28} 1038 0
-  gft_feed_out store_out_word in {13-14 29-30} 1130 0
-  gft_feed_out store_out_word in {15 31 35-46 48-52 55-63} 1217 0
-  gft_feed_out store_out_word in {0-2 16-17 32-34 47 53-54 68} 1279 0
-  gft_feed_out store_out_word in {3-4 18-20 65-67 69} 1336 0
-  gft_feed_out store_out_word in {5-6 21-22} 1430 0
-  gft_feed_out store_out_word in {7 23} 1492 0
-  gft_feed_parse_a decide_parse_route in {2} 840 0
-  gft_feed_parse_a decide_parse_route in {0-1} 1144 0
-  gft_feed_parse_a macrx_parse_beat in {36-51 68-75 77} 601 0
-  gft_feed_parse_a macrx_parse_beat in {12-17 28-31 60-64} 669 0
-  gft_feed_parse_a macrx_parse_beat in {4 18-19 24 32-35 52 65-67 76} 733 0
-  gft_feed_parse_a macrx_parse_beat in {5-9 20-23 25 53-57} 789 0
-  gft_feed_parse_a macrx_parse_beat in {10-11 26-27 58-59} 871 0
-  gft_feed_parse_a macrx_parse_beat in {0-3} 1082 0
-  gft_feed_parse_a macrx_parse_valid in {} 609 0
-  gft_feed_parse_a parse_decide_route_req out {98} 1133 0
-  gft_feed_parse_a parse_decide_route_req out {0-93 95-97} 1345 0
-  gft_feed_parse_a parse_decide_verdict out {1} 749 0
-  gft_feed_parse_a parse_decide_verdict out {0} 1197 0
-  gft_feed_parse_a parse_host_keep out {} 798 0
-  gft_feed_parse_a parse_host_valid out {} 776 0
-  gft_feed_parse_a parse_out_valid out {} 606 0
-  gft_feed_parse_a parse_out_word out {68} 687 0
-  gft_feed_parse_a parse_out_word out {65-67 69} 922 0
-  gft_feed_parse_a parse_out_word out {1-31 33-59 61-62 64} 1044 0
-  gft_feed_parse_a parse_out_word out {0 32 60 63} 1096 0
+  gft_feed_out store_out_read_ready in {} 1380 0
+  gft_feed_out store_out_valid in {} 876 0
+  gft_feed_out store_out_word in {8-10 24-26 43-45 49-54 56-62} 1148 0
+  gft_feed_out store_out_word in {0 11-16 27-31 35-38 40-42 46 48 55 63 68} 1214 0
+  gft_feed_out store_out_word in {1 17 32-34 39 47} 1278 0
+  gft_feed_out store_out_word in {2-5 18-21 69} 1343 0
+  gft_feed_out store_out_word in {6-7 22-23 65-67} 1456 0
+  gft_feed_parse_a decide_parse_route in {2} 786 0
+  gft_feed_parse_a decide_parse_route in {0-1} 1134 0
+  gft_feed_parse_a macrx_parse_beat in {36-51 77} 557 0
+  gft_feed_parse_a macrx_parse_beat in {12-13 15 29-32 60-64 66 68-75} 637 0
+  gft_feed_parse_a macrx_parse_beat in {14 16-18 28 33-35 65 76} 693 0
+  gft_feed_parse_a macrx_parse_beat in {4-6 19-21 52-54 67} 755 0
+  gft_feed_parse_a macrx_parse_beat in {7-9 11 22-25 55-57} 820 0
+  gft_feed_parse_a macrx_parse_beat in {10 26-27 58-59} 897 0
+  gft_feed_parse_a macrx_parse_beat in {0-3} 1085 0
+  gft_feed_parse_a macrx_parse_valid in {} 654 0
+  gft_feed_parse_a parse_decide_route_req out {98} 1149 0
+  gft_feed_parse_a parse_decide_route_req out {0-93 95-97} 1347 0
+  gft_feed_parse_a parse_decide_verdict out {1} 806 0
+  gft_feed_parse_a parse_decide_verdict out {0} 1188 0
+  gft_feed_parse_a parse_host_keep out {} 827 0
+  gft_feed_parse_a parse_host_valid out {} 800 0
+  gft_feed_parse_a parse_out_valid out {} 632 0
+  gft_feed_parse_a parse_out_word out {68} 708 0
+  gft_feed_parse_a parse_out_word out {64-65 69} 917 0
+  gft_feed_parse_a parse_out_word out {66} 953 0
+  gft_feed_parse_a parse_out_word out {0-10 12-23 26 28 30-49 52-55 58-60 62 67} 1061 0
+  gft_feed_parse_a parse_out_word out {11 24-25 27 29 50-51 56-57 61 63} 1097 0
   gft_feed_parse_a parse_regs_events out {5-7} 1126 0
-  gft_feed_parse_a parse_regs_events out {4 8} 1240 0
-  gft_feed_parse_a parse_store_valid out {} 465 0
-  gft_feed_parse_a parse_store_word out {69} 476 0
-  gft_feed_parse_a parse_store_word out {67-68} 885 0
-  gft_feed_parse_a parse_store_word out {65-66} 921 0
-  gft_feed_parse_a parse_store_word out {0-64} 1289 0
-  gft_feed_parse_a regs_parse_cfg in {3-9 11-15 48-55} 632 0
-  gft_feed_parse_a regs_parse_cfg in {0-2 10 56-58} 695 0
-  gft_feed_parse_a regs_parse_cfg in {59-60} 775 0
-  gft_feed_parse_a regs_parse_cfg in {61-62} 845 0
-  gft_feed_parse_a regs_parse_cfg in {63-65 67} 922 0
-  gft_feed_parse_a regs_parse_cfg in {17-23 25-28 31 33 35-39 42-45 47 66 178-181 190-193 196-201 203-205 214-217} 1030 0
-  gft_feed_parse_a regs_parse_cfg in {16 24 29-30 32 34 40-41 46 182-187 189 194-195 202 206-213 220-225} 1092 0
-  gft_feed_parse_a regs_parse_cfg in {68 188 218-219} 1128 0
-  gft_feed_parse_a regs_parse_cfg in {69-177 226-273} 1333 0
-  gft_feed_parse_a regs_parse_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 583 0
-  gft_feed_parse_a regs_parse_feed_cfg in {39 101-104 125-128 133-136 216 221-223 225 235-238 242-245 256 258-259 586 777 845-848 857-860 901-908 956-958 960 971-978 982-985 996 999 1230 1326-1328 1330 1345-1348 1352-1355 1368 1413 1415} 955 0
-  gft_feed_parse_a regs_parse_feed_cfg in {10-13 17-18 20 29 31-38 40 46-52 55-61 65-66 71-86 89-100 105-108 117-124 129-132 153-156 161-164 199-204 207-208 210 213 215 217-220 224 226 231-234 239-240 246-251 260-277 290-293 302-305 310-313 338-341 382-389 391-394 399 401-410 416-417 419-423 426-431 433-436 441 443-456 459-462 475-478 495-498 513-514 523-526 543-546 567-574 577-578 580 587-595 601-608 611-615 617-619 621 626 628-630 633 635 638-647 652-655 660-663 680-687 708-711 755 758-759 763 765 771-773 775-776 778-780 786-793 797-806 811 813-814 817 821-823 829-832 849-856 865-868 897-900 937-942 944 946 948-949 961-965 981 987-990 998 1000-1017 1030-1033 1042-1045 1050-1053 1058-1061 1078-1081 1086-1089 1122-1123 1125-1129 1135 1141-1143 1145-1150 1157 1159-1163 1166-1176 1181 1183-1189 1193-1196 1199-1202 1227-1229 1235-1238 1248-1249 1263-1266 1288 1293 1307-1314 1317-1318 1320 1331-1335 1341-1344 1351 1357-1360 1366 1369-1377 1382-1387 1410 1412 1414 1420-1423 1436-1439 1448-1451} 1017 0
-  gft_feed_parse_a regs_parse_feed_cfg in {9 14-16 19 21-28 30 41-45 53-54 62-64 69-70 87-88 109-116 141-144 157-160 165-168 173-176 181-184 194-198 205-206 209 211-212 214 227-230 241 252-255 257 278-289 294-301 306-309 314-321 324-329 342-353 358-361 366-369 379-381 390 395-398 400 411-415 418 424-425 432 437-440 442 457-458 463-467 471-474 479-482 487-494 502 505 507-512 527-534 539-542 551-554 564-566 575-576 579 581-585 596-600 609-610 616 620 622-625 627 631-632 634 636-637 648-651 656-659 664-667 670-679 688-695 703 712-723 728-731 736-739 749-754 756-757 760-762 764 766-770 774 781-785 794-796 807-810 812 815-816 818-820 824-828 833-844 861-864 869-870 872 875 877-880 889-892 913-916 918 920 934-936 943 945 947 950-955 959 966-970 979-980 986 991-995 997 1018-1029 1034-1041 1046-1049 1054-1057 1066-1073 1082-1085 1090-1093 1098-1101 1119-1121 1124 1130-1134 1136-1140 1144 1151-1156 1158 1164-1165 1177-1180 1182 1190-1192 1197-1198 1203-1208 1210 1213-1214 1217-1219 1221 1223-1226 1231-1234 1239-1247 1250-1262 1267-1270 1272-1278 1283-1286 1291-1292 1294 1304-1306 1315-1316 1319 1321-1325 1329 1336-1340 1349-1350 1356 1361-1365 1367 1378-1381 1388-1393 1395 1397-1405 1407-1409 1411 1416-1419 1424-1435 1441-1443 1452-1463 1467-1471} 1078 0
-  gft_feed_parse_a regs_parse_feed_cfg in {67-68 137-140 145-152 169-172 177-180 322-323 330-337 354-357 362-365 468-470 483-486 499-501 503-504 506 515-522 535-538 547-550 668-669 696-702 704-707 724-727 732-735 871 873-874 876 881-888 893-896 909-912 917 919 921-924 1062-1065 1074-1077 1094-1097 1102-1109 1209 1211-1212 1215-1216 1220 1222 1271 1279-1282 1287 1290 1394 1396 1406 1440 1445-1447 1464-1466 1472-1479} 1138 0
-  gft_feed_parse_a regs_parse_feed_cfg in {1289 1444} 1170 0
-  gft_feed_parse_b decide_parse_route in {2} 840 0
-  gft_feed_parse_b decide_parse_route in {0-1} 1144 0
-  gft_feed_parse_b macrx_parse_beat in {37 40-42 44-51 74-75 77} 600 0
-  gft_feed_parse_b macrx_parse_beat in {14 16 29-32 36 38-39 43 68-73 76} 661 0
-  gft_feed_parse_b macrx_parse_beat in {4 12-13 15 17-19 28 33-35 60-65 67} 720 0
-  gft_feed_parse_b macrx_parse_beat in {5-6 20-21 24 52-53 66} 785 0
-  gft_feed_parse_b macrx_parse_beat in {7-11 22-23 25-27 54-57} 847 0
-  gft_feed_parse_b macrx_parse_beat in {58-59} 886 0
-  gft_feed_parse_b macrx_parse_beat in {0-3} 1087 0
-  gft_feed_parse_b macrx_parse_valid in {} 621 0
-  gft_feed_parse_b parse_decide_route_req out {98} 1133 0
-  gft_feed_parse_b parse_decide_route_req out {0-93 95-97} 1346 0
-  gft_feed_parse_b parse_decide_verdict out {1} 795 0
-  gft_feed_parse_b parse_decide_verdict out {0} 1175 0
-  gft_feed_parse_b parse_host_keep out {} 797 0
-  gft_feed_parse_b parse_host_valid out {} 770 0
-  gft_feed_parse_b parse_out_valid out {} 608 0
-  gft_feed_parse_b parse_out_word out {68} 688 0
-  gft_feed_parse_b parse_out_word out {65-67 69} 923 0
-  gft_feed_parse_b parse_out_word out {1-64} 1060 0
-  gft_feed_parse_b parse_out_word out {0} 1095 0
+  gft_feed_parse_a parse_regs_events out {4 8} 1278 0
+  gft_feed_parse_a parse_store_valid out {} 510 0
+  gft_feed_parse_a parse_store_word out {69} 531 0
+  gft_feed_parse_a parse_store_word out {65 67-68} 878 0
+  gft_feed_parse_a parse_store_word out {66} 912 0
+  gft_feed_parse_a parse_store_word out {0-64} 1279 0
+  gft_feed_parse_a regs_parse_cfg in {4-5 7-9 11-14 48-55} 606 0
+  gft_feed_parse_a regs_parse_cfg in {0-2 15 56-58} 666 0
+  gft_feed_parse_a regs_parse_cfg in {59-60} 727 0
+  gft_feed_parse_a regs_parse_cfg in {61-62} 797 0
+  gft_feed_parse_a regs_parse_cfg in {20 63-64} 888 0
+  gft_feed_parse_a regs_parse_cfg in {17-19 21-31 33-47 65-67} 950 0
+  gft_feed_parse_a regs_parse_cfg in {16 32 178-181 185 198-205 210 212-213} 1024 0
+  gft_feed_parse_a regs_parse_cfg in {182-184 186-187 189-197 206-209 211 214-220 222-225} 1085 0
+  gft_feed_parse_a regs_parse_cfg in {68 188 221} 1125 0
+  gft_feed_parse_a regs_parse_cfg in {69-177 226-273} 1335 0
+  gft_feed_parse_a regs_parse_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 601 0
+  gft_feed_parse_a regs_parse_feed_cfg in {16 19 38 60 83 157-160 221-223 225 257-259 269-271 283-284 381 401 403 405-408 410 416-419 422 427-430 432-435 442-448 452-457 502 566 586-588 590-593 595 601-606 608 613-615 617-620 627-633 638-641 643 754-756 759 775-778 780 790-793 797-800 812-814 823-826 961-963 965 982-985 1008-1011 1143 1145-1148 1150 1160-1163 1170 1172-1175 1182-1185 1188 1193-1196 1198 1326-1328 1330-1333 1335 1343-1344 1355 1359 1367-1373 1380} 967 0
+  gft_feed_parse_a regs_parse_feed_cfg in {10-11 14-15 18 20-25 29 31-37 39-41 46-50 52-53 57-59 61-66 72-82 84-88 93-96 101-109 114-116 125-132 161-164 173-174 176 194-196 203-204 207-208 210-213 215-218 220 231-239 242-251 260-268 272-273 282 285-289 291 302 304-305 310-313 330-333 338 340-341 358-362 379-380 384-386 388-389 393 395 399 402 404 409 411 420-421 423 431 436 449-451 458 463-466 471-478 483-486 495-501 503-506 523-526 535-538 564-565 571-573 575-585 589 594 596 599-600 607 609-612 616 621 623 625-626 634-637 642 648-651 655-663 668-671 676-679 684-687 708-711 719-723 749-751 758 760-765 769 771-774 779 786-789 802-806 809 815-822 827-828 833-836 842-848 853-856 865-869 871-872 881-884 893-897 901-904 911 917-920 934-938 942-944 947-948 950 952-953 955-958 960 967 970-980 987-1007 1012-1013 1021 1026-1029 1032-1033 1038-1041 1050-1051 1053-1057 1066-1069 1078-1081 1086-1089 1102-1105 1119-1121 1128 1131-1133 1135 1141-1142 1144 1149 1156-1159 1164-1165 1167-1169 1171 1176 1186-1187 1189-1192 1197 1203-1206 1211-1218 1223-1226 1231-1236 1239-1242 1245 1263-1266 1271-1274 1279-1281 1304-1306 1309-1311 1313-1314 1316-1320 1324 1329 1334 1336 1341-1342 1345-1348 1352-1354 1356-1358 1360-1361 1374-1379 1381-1383 1388-1391 1400-1404 1407 1412-1415 1420-1423 1448-1451 1455-1463} 1028 0
+  gft_feed_parse_a regs_parse_feed_cfg in {9 12-13 17 26-28 30 42-45 51 54-56 67-71 89-92 97-100 110-113 117-124 133-136 141-144 149-156 165-172 175 177-180 197-202 205-206 209 214 219 224 226-230 240-241 252-256 274-281 290 292-301 303 306-309 314-321 326-329 339 342-357 363-369 382-383 387 390-392 394 396-398 400 412-415 424-426 437-441 459-462 467-470 479-482 487-494 511-514 519-522 527-534 543-546 551-554 567-570 574 597-598 622 624 644-647 652-654 664-667 672-675 680-683 688-695 704-707 712-718 731 736-739 752-753 757 766-768 770 781-785 794-796 801 807-808 810-811 829-832 837-841 849-852 857-858 860 862-864 870 873-880 885-892 898-900 905-910 912-916 921-924 939-941 945-946 949 951 954 959 964 966 968-969 981 986 1014-1020 1022-1025 1030-1031 1034-1037 1042-1049 1052 1058-1065 1070-1077 1082-1085 1090-1101 1106-1109 1122-1127 1129-1130 1134 1136-1140 1151-1155 1166 1177-1181 1199-1202 1207-1210 1219-1222 1227-1230 1237-1238 1243-1244 1246-1250 1267-1270 1275-1278 1282 1287-1290 1307-1308 1312 1315 1321-1323 1325 1337-1340 1349-1351 1362-1366 1384-1387 1392-1399 1405-1406 1408-1411 1416-1419 1424-1431 1436-1439 1441-1447 1452-1454 1470-1475} 1088 0
+  gft_feed_parse_a regs_parse_feed_cfg in {137-140 145-148 181-184 322-325 334-337 507-510 515-518 539-542 547-550 696-703 724-730 732-735 859 861 1251-1262 1283-1286 1291-1294 1432-1435 1440 1464-1469 1476-1479} 1142 0
+  gft_feed_parse_b decide_parse_route in {2} 848 0
+  gft_feed_parse_b decide_parse_route in {0-1} 1134 0
+  gft_feed_parse_b macrx_parse_beat in {36-51 77} 547 0
+  gft_feed_parse_b macrx_parse_beat in {29 60 68-75} 612 0
+  gft_feed_parse_b macrx_parse_beat in {4-5 12-17 19-21 28 30-33 52-53 61-65 76} 687 0
+  gft_feed_parse_b macrx_parse_beat in {6 18 34-35 66-67} 735 0
+  gft_feed_parse_b macrx_parse_beat in {7-9 11 22-26 54-58} 817 0
+  gft_feed_parse_b macrx_parse_beat in {10 27 59} 883 0
+  gft_feed_parse_b macrx_parse_beat in {0-3} 1085 0
+  gft_feed_parse_b macrx_parse_valid in {} 623 0
+  gft_feed_parse_b parse_decide_route_req out {98} 1140 0
+  gft_feed_parse_b parse_decide_route_req out {0-93 95-97} 1347 0
+  gft_feed_parse_b parse_decide_verdict out {1} 777 0
+  gft_feed_parse_b parse_decide_verdict out {0} 1168 0
+  gft_feed_parse_b parse_host_keep out {} 798 0
+  gft_feed_parse_b parse_host_valid out {} 776 0
+  gft_feed_parse_b parse_out_valid out {} 631 0
+  gft_feed_parse_b parse_out_word out {68} 712 0
+  gft_feed_parse_b parse_out_word out {69} 884 0
+  gft_feed_parse_b parse_out_word out {64-66} 950 0
+  gft_feed_parse_b parse_out_word out {0-10 12-23 26 28 30-44 46-49 52-55 59-60 62 67} 1059 0
+  gft_feed_parse_b parse_out_word out {11 24-25 27 29 45 50-51 56-58 61 63} 1108 0
   gft_feed_parse_b parse_regs_events out {5-7} 1126 0
-  gft_feed_parse_b parse_regs_events out {4 8} 1251 0
-  gft_feed_parse_b parse_store_valid out {} 498 0
-  gft_feed_parse_b parse_store_word out {69} 511 0
-  gft_feed_parse_b parse_store_word out {65-68} 913 0
-  gft_feed_parse_b parse_store_word out {0-64} 1290 0
-  gft_feed_parse_b regs_parse_cfg in {3-9 11-15 48-55} 632 0
-  gft_feed_parse_b regs_parse_cfg in {0-2 10 56-58} 695 0
-  gft_feed_parse_b regs_parse_cfg in {59-60} 775 0
-  gft_feed_parse_b regs_parse_cfg in {61-62} 845 0
-  gft_feed_parse_b regs_parse_cfg in {63-65 67} 922 0
-  gft_feed_parse_b regs_parse_cfg in {17-23 25-28 31 33 35-39 42-45 47 66 178-181 190-193 196-201 203-205 214-217} 1030 0
-  gft_feed_parse_b regs_parse_cfg in {16 24 29-30 32 34 40-41 46 182-187 189 194-195 202 206-213 220-225} 1092 0
-  gft_feed_parse_b regs_parse_cfg in {68 188 218-219} 1128 0
-  gft_feed_parse_b regs_parse_cfg in {69-177 226-273} 1333 0
-  gft_feed_parse_b regs_parse_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 583 0
-  gft_feed_parse_b regs_parse_feed_cfg in {39 101-104 125-128 133-136 216 221-223 225 235-238 242-245 256 258-259 586 777 845-848 857-860 901-908 956-958 960 971-978 982-985 996 999 1230 1326-1328 1330 1345-1348 1352-1355 1368 1413 1415} 955 0
-  gft_feed_parse_b regs_parse_feed_cfg in {10-13 17-18 20 29 31-38 40 46-52 55-61 65-66 71-86 89-100 105-108 117-124 129-132 153-156 161-164 199-204 207-208 210 213 215 217-220 224 226 231-234 239-240 246-251 260-277 290-293 302-305 310-313 338-341 382-389 391-394 399 401-410 416-417 419-423 426-431 433-436 441 443-456 459-462 475-478 495-498 513-514 523-526 543-546 567-574 577-578 580 587-595 601-608 611-615 617-619 621 626 628-630 633 635 638-647 652-655 660-663 680-687 708-711 755 758-759 763 765 771-773 775-776 778-780 786-793 797-806 811 813-814 817 821-823 829-832 849-856 865-868 897-900 937-942 944 946 948-949 961-965 981 987-990 998 1000-1017 1030-1033 1042-1045 1050-1053 1058-1061 1078-1081 1086-1089 1122-1123 1125-1129 1135 1141-1143 1145-1150 1157 1159-1163 1166-1176 1181 1183-1189 1193-1196 1199-1202 1227-1229 1235-1238 1248-1249 1263-1266 1288 1293 1307-1314 1317-1318 1320 1331-1335 1341-1344 1351 1357-1360 1366 1369-1377 1382-1387 1410 1412 1414 1420-1423 1436-1439 1448-1451} 1017 0
-  gft_feed_parse_b regs_parse_feed_cfg in {9 14-16 19 21-28 30 41-45 53-54 62-64 69-70 87-88 109-116 141-144 157-160 165-168 173-176 181-184 194-198 205-206 209 211-212 214 227-230 241 252-255 257 278-289 294-301 306-309 314-321 324-329 342-353 358-361 366-369 379-381 390 395-398 400 411-415 418 424-425 432 437-440 442 457-458 463-467 471-474 479-482 487-494 502 505 507-512 527-534 539-542 551-554 564-566 575-576 579 581-585 596-600 609-610 616 620 622-625 627 631-632 634 636-637 648-651 656-659 664-667 670-679 688-695 703 712-723 728-731 736-739 749-754 756-757 760-762 764 766-770 774 781-785 794-796 807-810 812 815-816 818-820 824-828 833-844 861-864 869-870 872 875 877-880 889-892 913-916 918 920 934-936 943 945 947 950-955 959 966-970 979-980 986 991-995 997 1018-1029 1034-1041 1046-1049 1054-1057 1066-1073 1082-1085 1090-1093 1098-1101 1119-1121 1124 1130-1134 1136-1140 1144 1151-1156 1158 1164-1165 1177-1180 1182 1190-1192 1197-1198 1203-1208 1210 1213-1214 1217-1219 1221 1223-1226 1231-1234 1239-1247 1250-1262 1267-1270 1272-1278 1283-1286 1291-1292 1294 1304-1306 1315-1316 1319 1321-1325 1329 1336-1340 1349-1350 1356 1361-1365 1367 1378-1381 1388-1393 1395 1397-1405 1407-1409 1411 1416-1419 1424-1435 1441-1443 1452-1463 1467-1471} 1078 0
-  gft_feed_parse_b regs_parse_feed_cfg in {67-68 137-140 145-152 169-172 177-180 322-323 330-337 354-357 362-365 468-470 483-486 499-501 503-504 506 515-522 535-538 547-550 668-669 696-702 704-707 724-727 732-735 871 873-874 876 881-888 893-896 909-912 917 919 921-924 1062-1065 1074-1077 1094-1097 1102-1109 1209 1211-1212 1215-1216 1220 1222 1271 1279-1282 1287 1290 1394 1396 1406 1440 1445-1447 1464-1466 1472-1479} 1138 0
-  gft_feed_parse_b regs_parse_feed_cfg in {1289 1444} 1170 0
+  gft_feed_parse_b parse_regs_events out {4 8} 1271 0
+  gft_feed_parse_b parse_store_valid out {} 484 0
+  gft_feed_parse_b parse_store_word out {69} 501 0
+  gft_feed_parse_b parse_store_word out {66 68} 871 0
+  gft_feed_parse_b parse_store_word out {65 67} 910 0
+  gft_feed_parse_b parse_store_word out {0-64} 1295 0
+  gft_feed_parse_b regs_parse_cfg in {4-5 7-9 11-14 48-55} 606 0
+  gft_feed_parse_b regs_parse_cfg in {0-2 15 56-58} 666 0
+  gft_feed_parse_b regs_parse_cfg in {59-60} 727 0
+  gft_feed_parse_b regs_parse_cfg in {61-62} 797 0
+  gft_feed_parse_b regs_parse_cfg in {20 63-64} 888 0
+  gft_feed_parse_b regs_parse_cfg in {17-19 21-31 33-47 65-67} 950 0
+  gft_feed_parse_b regs_parse_cfg in {16 32 178-181 185 198-205 210 212-213} 1024 0
+  gft_feed_parse_b regs_parse_cfg in {182-184 186-187 189-197 206-209 211 214-220 222-225} 1085 0
+  gft_feed_parse_b regs_parse_cfg in {68 188 221} 1125 0
+  gft_feed_parse_b regs_parse_cfg in {69-177 226-273} 1335 0
+  gft_feed_parse_b regs_parse_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 601 0
+  gft_feed_parse_b regs_parse_feed_cfg in {16 19 38 60 83 157-160 221-223 225 257-259 269-271 283-284 381 401 403 405-408 410 416-419 422 427-430 432-435 442-448 452-457 502 566 586-588 590-593 595 601-606 608 613-615 617-620 627-633 638-641 643 754-756 759 775-778 780 790-793 797-800 812-814 823-826 961-963 965 982-985 1008-1011 1143 1145-1148 1150 1160-1163 1170 1172-1175 1182-1185 1188 1193-1196 1198 1326-1328 1330-1333 1335 1343-1344 1355 1359 1367-1373 1380} 967 0
+  gft_feed_parse_b regs_parse_feed_cfg in {10-11 14-15 18 20-25 29 31-37 39-41 46-50 52-53 57-59 61-66 72-82 84-88 93-96 101-109 114-116 125-132 161-164 173-174 176 194-196 203-204 207-208 210-213 215-218 220 231-239 242-251 260-268 272-273 282 285-289 291 302 304-305 310-313 330-333 338 340-341 358-362 379-380 384-386 388-389 393 395 399 402 404 409 411 420-421 423 431 436 449-451 458 463-466 471-478 483-486 495-501 503-506 523-526 535-538 564-565 571-573 575-585 589 594 596 599-600 607 609-612 616 621 623 625-626 634-637 642 648-651 655-663 668-671 676-679 684-687 708-711 719-723 749-751 758 760-765 769 771-774 779 786-789 802-806 809 815-822 827-828 833-836 842-848 853-856 865-869 871-872 881-884 893-897 901-904 911 917-920 934-938 942-944 947-948 950 952-953 955-958 960 967 970-980 987-1007 1012-1013 1021 1026-1029 1032-1033 1038-1041 1050-1051 1053-1057 1066-1069 1078-1081 1086-1089 1102-1105 1119-1121 1128 1131-1133 1135 1141-1142 1144 1149 1156-1159 1164-1165 1167-1169 1171 1176 1186-1187 1189-1192 1197 1203-1206 1211-1218 1223-1226 1231-1236 1239-1242 1245 1263-1266 1271-1274 1279-1281 1304-1306 1309-1311 1313-1314 1316-1320 1324 1329 1334 1336 1341-1342 1345-1348 1352-1354 1356-1358 1360-1361 1374-1379 1381-1383 1388-1391 1400-1404 1407 1412-1415 1420-1423 1448-1451 1455-1463} 1028 0
+  gft_feed_parse_b regs_parse_feed_cfg in {9 12-13 17 26-28 30 42-45 51 54-56 67-71 89-92 97-100 110-113 117-124 133-136 141-144 149-156 165-172 175 177-180 197-202 205-206 209 214 219 224 226-230 240-241 252-256 274-281 290 292-301 303 306-309 314-321 326-329 339 342-357 363-369 382-383 387 390-392 394 396-398 400 412-415 424-426 437-441 459-462 467-470 479-482 487-494 511-514 519-522 527-534 543-546 551-554 567-570 574 597-598 622 624 644-647 652-654 664-667 672-675 680-683 688-695 704-707 712-718 731 736-739 752-753 757 766-768 770 781-785 794-796 801 807-808 810-811 829-832 837-841 849-852 857-858 860 862-864 870 873-880 885-892 898-900 905-910 912-916 921-924 939-941 945-946 949 951 954 959 964 966 968-969 981 986 1014-1020 1022-1025 1030-1031 1034-1037 1042-1049 1052 1058-1065 1070-1077 1082-1085 1090-1101 1106-1109 1122-1127 1129-1130 1134 1136-1140 1151-1155 1166 1177-1181 1199-1202 1207-1210 1219-1222 1227-1230 1237-1238 1243-1244 1246-1250 1267-1270 1275-1278 1282 1287-1290 1307-1308 1312 1315 1321-1323 1325 1337-1340 1349-1351 1362-1366 1384-1387 1392-1399 1405-1406 1408-1411 1416-1419 1424-1431 1436-1439 1441-1447 1452-1454 1470-1475} 1088 0
+  gft_feed_parse_b regs_parse_feed_cfg in {137-140 145-148 181-184 322-325 334-337 507-510 515-518 539-542 547-550 696-703 724-730 732-735 859 861 1251-1262 1283-1286 1291-1294 1432-1435 1440 1464-1469 1476-1479} 1142 0
   gft_feed_regs all_regs_events in {0-20} 1641 0
   gft_feed_regs all_regs_line_events in {9-17 27-35} 1428 0
-  gft_feed_regs all_regs_line_events in {0-8 18-26} 1666 0
+  gft_feed_regs all_regs_line_events in {0-7 18-26} 1667 0
+  gft_feed_regs all_regs_line_events in {8} 1705 0
   gft_feed_regs cfg_speed_25g in {} 512 20
-  gft_feed_regs decide_regs_state in {8 80 144 151 208 223 287 294 302 351 366 430 437 494 498 509 573 588 652 715 731 795 858 874 938 1001-1002 1017 1081} 945 0
-  gft_feed_regs decide_regs_state in {0-4 12-13 16 24 26 30 65 72 74 83 132 141 143 145-150 155-156 159 167 169 173 207 209-212 215 217 226 232 275 283 286 288-293 307 309-310 312-313 316-317 350 352 355 358 360 363 369 375 426-427 429 431-436 445-446 450 452-453 455-457 493 495-497 499-501 503 506 512 559 570 572 574-579 581 597 637 641 644 646 655 658 660-661 704 707 709 713 716-718 720-722 739 741 745 779 787 789 798 845 847 855-856 859-862 866 870-872 882 884 888 922 932 935-936 941 986 988 998-999 1003-1004 1007-1009 1013-1014 1025 1027 1031 1065-1066 1075 1084 1129 1142} 1007 0
-  gft_feed_regs decide_regs_state in {5-7 10-11 14-15 17-19 25 29 64 66-67 69 75-78 89 93 128-129 131 134-137 139-140 153-154 158 160-162 170 172 213-214 218-220 233 236 271-274 277 284 296 298-299 304-305 311 314 353-354 356-357 361-362 364-365 367-368 381 414 416 418-419 439 441-443 447-448 459-460 504-505 507-508 510-511 518 523-524 557 561-566 568-569 580 582-583 585-586 589-591 596 598 600 602-603 636 638-640 642-643 649-650 662 665-666 700 711 719 723-726 728-729 732-735 740 743 746 780 784 792-793 803 805 808-809 843 849 852 854 863-865 867-869 873 875-877 883 889 923 930 933 937 939-940 946 948 951-952 987 989-990 992-993 995 997 1005-1006 1010-1012 1015-1016 1018-1020 1026 1029 1032 1067 1070 1073 1076 1078-1080 1089-1091 1094-1095 1130 1132-1138 1140-1141} 1068 0
-  gft_feed_regs decide_regs_state in {9 20-23 27-28 31 68 70-71 73 79 81-82 84-88 90-92 94-95 130 133 138 152 157 163-166 168 171 174 216 221-222 224-225 227-231 234-235 237-238 276 278-280 282 295 297 300-301 303 306 308 315 359 370-374 376-380 415 417 420-423 425 440 444 449 451 454 458 502 513-514 517 519-522 558 560 567 584 587 592-593 595 599 601 648 651 653-654 656-657 659 663-664 667 701-703 705-706 708 710 712 727 730 736-738 742 744 781-783 785-786 788 790-791 794 796-797 799-802 804 806-807 810 844 846 848 850-851 878-881 885-887 924-929 931 934 942-945 947 949-950 953 991 994 996 1021-1024 1028 1030 1068-1069 1071-1072 1074 1077 1082-1083 1085-1088 1092-1093 1096 1131 1139} 1129 0
-  gft_feed_regs decide_regs_state in {281 424 438 516 645 647 853} 1169 0
-  gft_feed_regs decide_regs_state in {515 594} 1237 0
-  gft_feed_regs decide_regs_state in {32-63 96-127 175-206 239-270 318-349 382-413 461-492 525-556 604-635 668-699 747-778 811-842 890-921 954-985 1033-1047 1049-1064 1097-1128} 1338 0
-  gft_feed_regs decide_regs_state in {142 285 428 571 714 857 1000 1048 1143} 1402 0
+  gft_feed_regs decide_regs_state in {138 143 286 350 424 429 572 636 710 715 779 856 858 922 999 1001 1065 1142} 1125 0
+  gft_feed_regs decide_regs_state in {0 12 14 16 64 74 80 141 157 207 209 217 223 232 284 297 302 304 366 375 427 441 445 493 495 509 518 567 569-570 588 638 652 706-707 713 717 731 781 795 853 872 874 923 932 938 947 996 1013 1015 1017 1067 1075 1081} 1189 0
+  gft_feed_regs decide_regs_state in {8-9 17 19 66 78 85-95 130 132 140 145 152 155 159-160 162 210-212 221 228-229 231 233-235 237-238 271-273 281-283 288 290 294-295 298 300 305 351-352 360-361 367 371-374 376-381 417-418 420 426 431 442-444 448 494 503 510 514-515 517 519-521 524 558 561 568 573-574 581 583 585-586 589 591 593 595 599-601 603 639-640 643 646 658 660 662 666 702 705 716 719-720 722 724 728-730 732 734 787 789-790 792 794 804 806-808 810 844-845 848-850 860 867 871 873 875 877 924 935-937 939 943-946 948-953 992-993 1009-1010 1018 1020 1066 1068-1070 1072 1078 1086-1096 1129-1130 1134 1139-1140} 1250 0
+  gft_feed_regs decide_regs_state in {1-2 10 13 18 21-23 27-28 31 65 68-69 73 76 81-83 128-129 133-135 137 139 144 146-151 153 156 158 161 164 166 168 170-171 174 208 213-214 224-226 230 236 274-276 279 289 291-293 296 299 301 303 307-310 313-317 359 362-364 368-369 414-416 419 421 423 425 432-435 437 439-440 447 450-453 456-460 496-500 502 505 512 516 522-523 557 560 562 565 582 587 590 637 642 644-645 649 651 653-655 657 659 665 667 701 711 718 721 725-727 733 736 738 742-743 746 780 784 788 791 797-798 800-802 843 846-847 851-852 862-863 865 868 876 879 881 883 885-886 889 926-927 929-930 940-941 987-988 991 994-995 1003 1011-1012 1014 1019 1022 1024 1026 1028-1029 1032 1071 1073 1079-1080 1082-1084 1131-1132 1137} 1311 0
+  gft_feed_regs decide_regs_state in {3-7 11 15 20 24 26 29-30 67 70-72 75 77 79 84 131 136 154 163 167 169 172-173 215-216 218-220 222 227 277-278 280 287 306 312 353-358 365 370 422 430 436 438 446 449 455 501 504 506-508 511 513 559 563-564 566 575-580 584 592 596-598 602 641 647-648 650 656 663-664 700 703-704 708-709 712 723 735 739-741 744-745 782-783 785-786 793 796 799 803 805 809 854-855 859 861 864 866 869-870 878 882 884 887-888 925 928 931 933-934 942 986 989-990 997-998 1002 1004-1008 1016 1021 1025 1027 1030-1031 1074 1076-1077 1085 1133 1135-1136 1138 1141} 1372 0
+  gft_feed_regs decide_regs_state in {25 142 165 285 311 428 454 571 594 661 714 737 857 880 1000 1023 1143} 1440 0
+  gft_feed_regs decide_regs_state in {32-63 96-127 175-206 239-270 318-349 382-413 461-492 525-556 604-635 668-699 747-778 811-842 890-921 954-985 1033-1064 1097-1128} 1556 0
   gft_feed_regs host_regs_araddr in {0-15} 512 20
   gft_feed_regs host_regs_arvalid in {} 512 20
   gft_feed_regs host_regs_awaddr in {0-15} 512 20
@@ -289,31 +424,29 @@ set port_budgets {
   gft_feed_regs host_regs_wdata in {0-31} 512 20
   gft_feed_regs host_regs_wstrb in {0-3} 512 20
   gft_feed_regs host_regs_wvalid in {} 512 20
-  gft_feed_regs pcsrx_regs_link in {0} 639 0
-  gft_feed_regs pcsrx_regs_link in {5-6} 661 0
-  gft_feed_regs pcsrx_regs_link in {1} 735 0
-  gft_feed_regs pcsrx_regs_link in {3} 1098 0
-  gft_feed_regs pcsrx_regs_link in {7 9} 1136 0
-  gft_feed_regs pcsrx_regs_link in {2 4} 1199 0
-  gft_feed_regs pcsrx_regs_link in {8} 1274 0
-  gft_feed_regs regs_all_cfg out {3-9 11-15 48-55} 632 0
-  gft_feed_regs regs_all_cfg out {0-2 10 56-58} 695 0
-  gft_feed_regs regs_all_cfg out {59-60} 775 0
-  gft_feed_regs regs_all_cfg out {61-62} 845 0
-  gft_feed_regs regs_all_cfg out {63-65 67} 922 0
-  gft_feed_regs regs_all_cfg out {17-23 25-28 31 33 35-39 42-45 47 66 178-181 190-193 196-201 203-205 214-217} 1030 0
-  gft_feed_regs regs_all_cfg out {16 24 29-30 32 34 40-41 46 182-187 189 194-195 202 206-213 220-225} 1092 0
-  gft_feed_regs regs_all_cfg out {68 188 218-219} 1128 0
-  gft_feed_regs regs_all_cfg out {69-177 226-273} 1333 0
-  gft_feed_regs regs_all_feed_cfg out {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 583 0
-  gft_feed_regs regs_all_feed_cfg out {39 101-104 125-128 133-136 216 221-223 225 235-238 242-245 256 258-259 586 777 845-848 857-860 901-908 956-958 960 971-978 982-985 996 999 1230 1326-1328 1330 1345-1348 1352-1355 1368 1413 1415} 955 0
-  gft_feed_regs regs_all_feed_cfg out {10-13 17-18 20 29 31-38 40 46-52 55-61 65-66 71-86 89-100 105-108 117-124 129-132 153-156 161-164 199-204 207-208 210 213 215 217-220 224 226 231-234 239-240 246-251 260-277 290-293 302-305 310-313 338-341 382-389 391-394 399 401-410 416-417 419-423 426-431 433-436 441 443-456 459-462 475-478 495-498 513-514 523-526 543-546 567-574 577-578 580 587-595 601-608 611-615 617-619 621 626 628-630 633 635 638-647 652-655 660-663 680-687 708-711 755 758-759 763 765 771-773 775-776 778-780 786-793 797-806 811 813-814 817 821-823 829-832 849-856 865-868 897-900 937-942 944 946 948-949 961-965 981 987-990 998 1000-1017 1030-1033 1042-1045 1050-1053 1058-1061 1078-1081 1086-1089 1122-1123 1125-1129 1135 1141-1143 1145-1150 1157 1159-1163 1166-1176 1181 1183-1189 1193-1196 1199-1202 1227-1229 1235-1238 1248-1249 1263-1266 1288 1293 1307-1314 1317-1318 1320 1331-1335 1341-1344 1351 1357-1360 1366 1369-1377 1382-1387 1410 1412 1414 1420-1423 1436-1439 1448-1451} 1017 0
-  gft_feed_regs regs_all_feed_cfg out {9 14-16 19 21-28 30 41-45 53-54 62-64 69-70 87-88 109-116 141-144 157-160 165-168 173-176 181-184 194-198 205-206 209 211-212 214 227-230 241 252-255 257 278-289 294-301 306-309 314-321 324-329 342-353 358-361 366-369 379-381 390 395-398 400 411-415 418 424-425 432 437-440 442 457-458 463-467 471-474 479-482 487-494 502 505 507-512 527-534 539-542 551-554 564-566 575-576 579 581-585 596-600 609-610 616 620 622-625 627 631-632 634 636-637 648-651 656-659 664-667 670-679 688-695 703 712-723 728-731 736-739 749-754 756-757 760-762 764 766-770 774 781-785 794-796 807-810 812 815-816 818-820 824-828 833-844 861-864 869-870 872 875 877-880 889-892 913-916 918 920 934-936 943 945 947 950-955 959 966-970 979-980 986 991-995 997 1018-1029 1034-1041 1046-1049 1054-1057 1066-1073 1082-1085 1090-1093 1098-1101 1119-1121 1124 1130-1134 1136-1140 1144 1151-1156 1158 1164-1165 1177-1180 1182 1190-1192 1197-1198 1203-1208 1210 1213-1214 1217-1219 1221 1223-1226 1231-1234 1239-1247 1250-1262 1267-1270 1272-1278 1283-1286 1291-1292 1294 1304-1306 1315-1316 1319 1321-1325 1329 1336-1340 1349-1350 1356 1361-1365 1367 1378-1381 1388-1393 1395 1397-1405 1407-1409 1411 1416-1419 1424-1435 1441-1443 1452-1463 1467-1471} 1078 0
-  gft_feed_regs regs_all_feed_cfg out {67-68 137-140 145-152 169-172 177-180 322-323 330-337 354-357 362-365 468-470 483-486 499-501 503-504 506 515-522 535-538 547-550 668-669 696-702 704-707 724-727 732-735 871 873-874 876 881-888 893-896 909-912 917 919 921-924 1062-1065 1074-1077 1094-1097 1102-1109 1209 1211-1212 1215-1216 1220 1222 1271 1279-1282 1287 1290 1394 1396 1406 1440 1445-1447 1464-1466 1472-1479} 1138 0
-  gft_feed_regs regs_all_feed_cfg out {1289 1444} 1170 0
-  gft_feed_regs regs_decide_cmd out {66-70} 809 0
-  gft_feed_regs regs_decide_cmd out {64-65} 851 0
-  gft_feed_regs regs_decide_cmd out {0-63} 1357 0
+  gft_feed_regs pcsrx_regs_link in {5} 619 0
+  gft_feed_regs pcsrx_regs_link in {0-1} 678 0
+  gft_feed_regs pcsrx_regs_link in {6} 714 0
+  gft_feed_regs pcsrx_regs_link in {2} 1034 0
+  gft_feed_regs pcsrx_regs_link in {7-9} 1157 0
+  gft_feed_regs pcsrx_regs_link in {3-4} 1193 0
+  gft_feed_regs regs_all_cfg out {4-14 48-55} 606 0
+  gft_feed_regs regs_all_cfg out {0-3 15 56-58} 666 0
+  gft_feed_regs regs_all_cfg out {59-60} 727 0
+  gft_feed_regs regs_all_cfg out {61-62} 797 0
+  gft_feed_regs regs_all_cfg out {20 63-64} 888 0
+  gft_feed_regs regs_all_cfg out {17-19 21-31 33-47 65-67} 950 0
+  gft_feed_regs regs_all_cfg out {16 32 178-181 185 198-205 210 212-213} 1024 0
+  gft_feed_regs regs_all_cfg out {182-184 186-187 189-197 206-209 211 214-220 222-225} 1085 0
+  gft_feed_regs regs_all_cfg out {68 188 221} 1125 0
+  gft_feed_regs regs_all_cfg out {69-177 226-273} 1335 0
+  gft_feed_regs regs_all_feed_cfg out {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 601 0
+  gft_feed_regs regs_all_feed_cfg out {16 19 38 60 83 157-160 221-223 225 257-259 269-271 283-284 381 401 403 405-408 410 416-419 422 427-430 432-435 442-448 452-457 502 566 586-588 590-593 595 601-606 608 613-615 617-620 627-633 638-641 643 754-756 759 775-778 780 790-793 797-800 812-814 823-826 961-963 965 982-985 1008-1011 1143 1145-1148 1150 1160-1163 1170 1172-1175 1182-1185 1188 1193-1196 1198 1326-1328 1330-1333 1335 1343-1344 1355 1359 1367-1373 1380} 967 0
+  gft_feed_regs regs_all_feed_cfg out {10-11 14-15 18 20-25 29 31-37 39-41 46-50 52-53 57-59 61-66 72-82 84-88 93-96 101-109 114-116 125-132 161-164 173-174 176 194-196 203-204 207-208 210-213 215-218 220 231-239 242-251 260-268 272-273 282 285-289 291 302 304-305 310-313 330-333 338 340-341 358-362 379-380 384-386 388-389 393 395 399 402 404 409 411 420-421 423 431 436 449-451 458 463-466 471-478 483-486 495-501 503-506 523-526 535-538 564-565 571-573 575-585 589 594 596 599-600 607 609-612 616 621 623 625-626 634-637 642 648-651 655-663 668-671 676-679 684-687 708-711 719-723 749-751 758 760-765 769 771-774 779 786-789 802-806 809 815-822 827-828 833-836 842-848 853-856 865-869 871-872 881-884 893-897 901-904 911 917-920 934-938 942-944 947-948 950 952-953 955-958 960 967 970-980 987-1007 1012-1013 1021 1026-1029 1032-1033 1038-1041 1050-1051 1053-1057 1066-1069 1078-1081 1086-1089 1102-1105 1119-1121 1128 1131-1133 1135 1141-1142 1144 1149 1156-1159 1164-1165 1167-1169 1171 1176 1186-1187 1189-1192 1197 1203-1206 1211-1218 1223-1226 1231-1236 1239-1242 1245 1263-1266 1271-1274 1279-1281 1304-1306 1309-1311 1313-1314 1316-1320 1324 1329 1334 1336 1341-1342 1345-1348 1352-1354 1356-1358 1360-1361 1374-1379 1381-1383 1388-1391 1400-1404 1407 1412-1415 1420-1423 1448-1451 1455-1463} 1028 0
+  gft_feed_regs regs_all_feed_cfg out {9 12-13 17 26-28 30 42-45 51 54-56 67-71 89-92 97-100 110-113 117-124 133-136 141-144 149-156 165-172 175 177-180 197-202 205-206 209 214 219 224 226-230 240-241 252-256 274-281 290 292-301 303 306-309 314-321 326-329 339 342-357 363-369 382-383 387 390-392 394 396-398 400 412-415 424-426 437-441 459-462 467-470 479-482 487-494 511-514 519-522 527-534 543-546 551-554 567-570 574 597-598 622 624 644-647 652-654 664-667 672-675 680-683 688-695 704-707 712-718 731 736-739 752-753 757 766-768 770 781-785 794-796 801 807-808 810-811 829-832 837-841 849-852 857-858 860 862-864 870 873-880 885-892 898-900 905-910 912-916 921-924 939-941 945-946 949 951 954 959 964 966 968-969 981 986 1014-1020 1022-1025 1030-1031 1034-1037 1042-1049 1052 1058-1065 1070-1077 1082-1085 1090-1101 1106-1109 1122-1127 1129-1130 1134 1136-1140 1151-1155 1166 1177-1181 1199-1202 1207-1210 1219-1222 1227-1230 1237-1238 1243-1244 1246-1250 1267-1270 1275-1278 1282 1287-1290 1307-1308 1312 1315 1321-1323 1325 1337-1340 1349-1351 1362-1366 1384-1387 1392-1399 1405-1406 1408-1411 1416-1419 1424-1431 1436-1439 1441-1447 1452-1454 1470-1475} 1088 0
+  gft_feed_regs regs_all_feed_cfg out {137-140 145-148 181-184 322-325 334-337 507-510 515-518 539-542 547-550 696-703 724-730 732-735 859 861 1251-1262 1283-1286 1291-1294 1432-1435 1440 1464-1469 1476-1479} 1142 0
+  gft_feed_regs regs_decide_cmd out {64-70} 828 0
+  gft_feed_regs regs_decide_cmd out {0-63} 1354 0
   gft_feed_regs regs_host_arready out {} 1998 0
   gft_feed_regs regs_host_awready out {} 1998 0
   gft_feed_regs regs_host_bresp out {0-1} 1998 0
@@ -323,526 +456,542 @@ set port_budgets {
   gft_feed_regs regs_host_rresp out {0-1} 1998 0
   gft_feed_regs regs_host_rvalid out {} 1998 0
   gft_feed_regs regs_host_wready out {} 1998 0
-  gft_feed_regs store_regs_feed_cells in {1 31 41 43 48 50 58 60 68 70-71 78} 1005 0
-  gft_feed_regs store_regs_feed_cells in {0 3 5-12 18-22 24 28-30 38-40 42 44-47 49 51-57 59 61-67 73 75-76} 1070 0
-  gft_feed_regs store_regs_feed_cells in {2 4 13-17 23 25-27 69 72 74 77 79} 1132 0
-  gft_feed_regs store_regs_feed_cells in {32-37} 1183 0
-  gft_feed_regs store_regs_free_cells in {4-6} 1033 0
-  gft_feed_regs store_regs_free_cells in {1-3 8-9} 1099 0
-  gft_feed_regs store_regs_free_cells in {0 7} 1196 0
-  gft_feed_regs store_regs_init_done in {} 593 0
-  gft_feed_request decide_request in {87} 802 0
-  gft_feed_request decide_request in {84-86} 922 0
-  gft_feed_request decide_request in {0} 1119 0
-  gft_feed_request decide_request in {4-83} 1315 0
-  gft_feed_request pcsrx_request_link in {0} 639 0
-  gft_feed_request pcsrx_request_link in {5-6} 661 0
-  gft_feed_request pcsrx_request_link in {1} 735 0
-  gft_feed_request pcsrx_request_link in {3} 1098 0
-  gft_feed_request pcsrx_request_link in {7 9} 1136 0
-  gft_feed_request pcsrx_request_link in {2 4} 1199 0
-  gft_feed_request pcsrx_request_link in {8} 1274 0
-  gft_feed_request regs_request_cfg in {3-9 11-15 48-55} 632 0
-  gft_feed_request regs_request_cfg in {0-2 10 56-58} 695 0
-  gft_feed_request regs_request_cfg in {59-60} 775 0
-  gft_feed_request regs_request_cfg in {61-62} 845 0
-  gft_feed_request regs_request_cfg in {63-65 67} 922 0
-  gft_feed_request regs_request_cfg in {17-23 25-28 31 33 35-39 42-45 47 66 178-181 190-193 196-201 203-205 214-217} 1030 0
-  gft_feed_request regs_request_cfg in {16 24 29-30 32 34 40-41 46 182-187 189 194-195 202 206-213 220-225} 1092 0
-  gft_feed_request regs_request_cfg in {68 188 218-219} 1128 0
-  gft_feed_request regs_request_cfg in {69-177 226-273} 1333 0
-  gft_feed_request regs_request_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 583 0
-  gft_feed_request regs_request_feed_cfg in {39 101-104 125-128 133-136 216 221-223 225 235-238 242-245 256 258-259 586 777 845-848 857-860 901-908 956-958 960 971-978 982-985 996 999 1230 1326-1328 1330 1345-1348 1352-1355 1368 1413 1415} 955 0
-  gft_feed_request regs_request_feed_cfg in {10-13 17-18 20 29 31-38 40 46-52 55-61 65-66 71-86 89-100 105-108 117-124 129-132 153-156 161-164 199-204 207-208 210 213 215 217-220 224 226 231-234 239-240 246-251 260-277 290-293 302-305 310-313 338-341 382-389 391-394 399 401-410 416-417 419-423 426-431 433-436 441 443-456 459-462 475-478 495-498 513-514 523-526 543-546 567-574 577-578 580 587-595 601-608 611-615 617-619 621 626 628-630 633 635 638-647 652-655 660-663 680-687 708-711 755 758-759 763 765 771-773 775-776 778-780 786-793 797-806 811 813-814 817 821-823 829-832 849-856 865-868 897-900 937-942 944 946 948-949 961-965 981 987-990 998 1000-1017 1030-1033 1042-1045 1050-1053 1058-1061 1078-1081 1086-1089 1122-1123 1125-1129 1135 1141-1143 1145-1150 1157 1159-1163 1166-1176 1181 1183-1189 1193-1196 1199-1202 1227-1229 1235-1238 1248-1249 1263-1266 1288 1293 1307-1314 1317-1318 1320 1331-1335 1341-1344 1351 1357-1360 1366 1369-1377 1382-1387 1410 1412 1414 1420-1423 1436-1439 1448-1451} 1017 0
-  gft_feed_request regs_request_feed_cfg in {9 14-16 19 21-28 30 41-45 53-54 62-64 69-70 87-88 109-116 141-144 157-160 165-168 173-176 181-184 194-198 205-206 209 211-212 214 227-230 241 252-255 257 278-289 294-301 306-309 314-321 324-329 342-353 358-361 366-369 379-381 390 395-398 400 411-415 418 424-425 432 437-440 442 457-458 463-467 471-474 479-482 487-494 502 505 507-512 527-534 539-542 551-554 564-566 575-576 579 581-585 596-600 609-610 616 620 622-625 627 631-632 634 636-637 648-651 656-659 664-667 670-679 688-695 703 712-723 728-731 736-739 749-754 756-757 760-762 764 766-770 774 781-785 794-796 807-810 812 815-816 818-820 824-828 833-844 861-864 869-870 872 875 877-880 889-892 913-916 918 920 934-936 943 945 947 950-955 959 966-970 979-980 986 991-995 997 1018-1029 1034-1041 1046-1049 1054-1057 1066-1073 1082-1085 1090-1093 1098-1101 1119-1121 1124 1130-1134 1136-1140 1144 1151-1156 1158 1164-1165 1177-1180 1182 1190-1192 1197-1198 1203-1208 1210 1213-1214 1217-1219 1221 1223-1226 1231-1234 1239-1247 1250-1262 1267-1270 1272-1278 1283-1286 1291-1292 1294 1304-1306 1315-1316 1319 1321-1325 1329 1336-1340 1349-1350 1356 1361-1365 1367 1378-1381 1388-1393 1395 1397-1405 1407-1409 1411 1416-1419 1424-1435 1441-1443 1452-1463 1467-1471} 1078 0
-  gft_feed_request regs_request_feed_cfg in {67-68 137-140 145-152 169-172 177-180 322-323 330-337 354-357 362-365 468-470 483-486 499-501 503-504 506 515-522 535-538 547-550 668-669 696-702 704-707 724-727 732-735 871 873-874 876 881-888 893-896 909-912 917 919 921-924 1062-1065 1074-1077 1094-1097 1102-1109 1209 1211-1212 1215-1216 1220 1222 1271 1279-1282 1287 1290 1394 1396 1406 1440 1445-1447 1464-1466 1472-1479} 1138 0
-  gft_feed_request regs_request_feed_cfg in {1289 1444} 1170 0
-  gft_feed_request request_decide_ready out {} 1314 0
-  gft_feed_request request_tx_valid out {0-1} 984 0
-  gft_feed_request request_tx_word out {66} 1525 0
-  gft_feed_request request_tx_word out {67-69 139-142} 1630 0
-  gft_feed_request request_tx_word out {0-8 13-25 27 30 33-39 44-45 47-48 50-53 55-57 60 62 70-81 86-98 100 103 108 111-112 117-118 120 124-126 128-130 133 135 143-145} 1727 0
-  gft_feed_request request_tx_word out {9-12 26 28-29 31-32 40-43 46 49 54 58-59 61 63 82-85 99 101-102 104-107 109-110 113-116 119 121-123 127 131-132 134 136} 1785 0
-  gft_feed_request tx_request_ready in {1} 1278 0
-  gft_feed_request tx_request_ready in {0} 1290 0
-  gft_feed_store_count available out {4-6} 1033 0
-  gft_feed_store_count available out {1-3 8-9} 1099 0
-  gft_feed_store_count available out {0 7} 1196 0
-  gft_feed_store_count decide_chain in {0-1 28-32} 597 0
-  gft_feed_store_count decide_chain in {2-3 11 15-27} 663 0
-  gft_feed_store_count decide_chain in {4-6 8 10 12-14} 723 0
-  gft_feed_store_count decide_chain in {7 9} 771 0
-  gft_feed_store_count decide_store_alloc in {5-7} 524 0
-  gft_feed_store_count decide_store_alloc in {0-4 8} 601 0
-  gft_feed_store_count decide_store_alloc in {9} 669 0
-  gft_feed_store_count feed_cells out {1 31 41 43 48 50 58 60 68 70-71 78} 1005 0
-  gft_feed_store_count feed_cells out {0 3 5-12 18-22 24 28-30 38-40 42 44-47 49 51-57 59 61-67 73 75-76} 1070 0
-  gft_feed_store_count feed_cells out {2 4 13-17 23 25-27 69 72 74 77 79} 1132 0
-  gft_feed_store_count feed_cells out {32-37} 1183 0
-  gft_feed_store_count grant_push out {0-1} 1365 0
-  gft_feed_store_count grant_room in {0} 703 0
-  gft_feed_store_count grant_room in {1} 738 0
-  gft_feed_store_count init_done in {} 593 0
-  gft_feed_store_count read_free in {15 28-30} 707 0
-  gft_feed_store_count read_free in {0-1 14 16} 771 0
-  gft_feed_store_count read_free in {2-3 10-13 17-18} 836 0
-  gft_feed_store_count read_free in {4-6 20-21 24-27} 903 0
-  gft_feed_store_count read_free in {7-9 19 23 32} 945 0
-  gft_feed_store_count read_free in {22} 1022 0
-  gft_feed_store_count regs_store_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 583 0
-  gft_feed_store_count regs_store_feed_cfg in {39 101-104 125-128 133-136 216 221-223 225 235-238 242-245 256 258-259 586 777 845-848 857-860 901-908 956-958 960 971-978 982-985 996 999 1230 1326-1328 1330 1345-1348 1352-1355 1368 1413 1415} 955 0
-  gft_feed_store_count regs_store_feed_cfg in {10-13 17-18 20 29 31-38 40 46-52 55-61 65-66 71-86 89-100 105-108 117-124 129-132 153-156 161-164 199-204 207-208 210 213 215 217-220 224 226 231-234 239-240 246-251 260-277 290-293 302-305 310-313 338-341 382-389 391-394 399 401-410 416-417 419-423 426-431 433-436 441 443-456 459-462 475-478 495-498 513-514 523-526 543-546 567-574 577-578 580 587-595 601-608 611-615 617-619 621 626 628-630 633 635 638-647 652-655 660-663 680-687 708-711 755 758-759 763 765 771-773 775-776 778-780 786-793 797-806 811 813-814 817 821-823 829-832 849-856 865-868 897-900 937-942 944 946 948-949 961-965 981 987-990 998 1000-1017 1030-1033 1042-1045 1050-1053 1058-1061 1078-1081 1086-1089 1122-1123 1125-1129 1135 1141-1143 1145-1150 1157 1159-1163 1166-1176 1181 1183-1189 1193-1196 1199-1202 1227-1229 1235-1238 1248-1249 1263-1266 1288 1293 1307-1314 1317-1318 1320 1331-1335 1341-1344 1351 1357-1360 1366 1369-1377 1382-1387 1410 1412 1414 1420-1423 1436-1439 1448-1451} 1017 0
-  gft_feed_store_count regs_store_feed_cfg in {9 14-16 19 21-28 30 41-45 53-54 62-64 69-70 87-88 109-116 141-144 157-160 165-168 173-176 181-184 194-198 205-206 209 211-212 214 227-230 241 252-255 257 278-289 294-301 306-309 314-321 324-329 342-353 358-361 366-369 379-381 390 395-398 400 411-415 418 424-425 432 437-440 442 457-458 463-467 471-474 479-482 487-494 502 505 507-512 527-534 539-542 551-554 564-566 575-576 579 581-585 596-600 609-610 616 620 622-625 627 631-632 634 636-637 648-651 656-659 664-667 670-679 688-695 703 712-723 728-731 736-739 749-754 756-757 760-762 764 766-770 774 781-785 794-796 807-810 812 815-816 818-820 824-828 833-844 861-864 869-870 872 875 877-880 889-892 913-916 918 920 934-936 943 945 947 950-955 959 966-970 979-980 986 991-995 997 1018-1029 1034-1041 1046-1049 1054-1057 1066-1073 1082-1085 1090-1093 1098-1101 1119-1121 1124 1130-1134 1136-1140 1144 1151-1156 1158 1164-1165 1177-1180 1182 1190-1192 1197-1198 1203-1208 1210 1213-1214 1217-1219 1221 1223-1226 1231-1234 1239-1247 1250-1262 1267-1270 1272-1278 1283-1286 1291-1292 1294 1304-1306 1315-1316 1319 1321-1325 1329 1336-1340 1349-1350 1356 1361-1365 1367 1378-1381 1388-1393 1395 1397-1405 1407-1409 1411 1416-1419 1424-1435 1441-1443 1452-1463 1467-1471} 1078 0
-  gft_feed_store_count regs_store_feed_cfg in {67-68 137-140 145-152 169-172 177-180 322-323 330-337 354-357 362-365 468-470 483-486 499-501 503-504 506 515-522 535-538 547-550 668-669 696-702 704-707 724-727 732-735 871 873-874 876 881-888 893-896 909-912 917 919 921-924 1062-1065 1074-1077 1094-1097 1102-1109 1209 1211-1212 1215-1216 1220 1222 1271 1279-1282 1287 1290 1394 1396 1406 1440 1445-1447 1464-1466 1472-1479} 1138 0
-  gft_feed_store_count regs_store_feed_cfg in {1289 1444} 1170 0
-  gft_feed_store_count release_cells in {0-1} 981 0
-  gft_feed_store_count release_cells in {4-5} 1096 0
-  gft_feed_store_count release_cells in {2} 1106 0
-  gft_feed_store_count release_cells in {3} 1176 0
-  gft_feed_store_count release_cells in {6} 1197 0
-  gft_feed_store_count release_cells in {7} 1278 0
-  gft_feed_store_count release_feed in {0-2} 845 0
-  gft_feed_store_count release_feed in {3-5} 1134 0
-  gft_feed_store_count release_valid in {0} 1082 0
-  gft_feed_store_count release_valid in {1} 1198 0
-  gft_feed_store_count store_decide_alloc out {0-3} 1012 0
-  gft_feed_store_list_bank_0 list_head in {0-8} 432 0
-  gft_feed_store_list_bank_0 list_head_link out {0-4 6-8} 1154 0
-  gft_feed_store_list_bank_0 list_head_link out {5} 1214 0
-  gft_feed_store_list_bank_0 list_second in {0-8} 1498 0
-  gft_feed_store_list_bank_0 list_second_link out {0-8} 2125 0
-  gft_feed_store_list_bank_0 walk_cell in {1-8} 611 0
-  gft_feed_store_list_bank_0 walk_cell in {0} 648 0
-  gft_feed_store_list_bank_0 walk_link out {0-8} 1575 0
-  gft_feed_store_list_bank_0 write_cell in {11 13-17} 795 0
-  gft_feed_store_list_bank_0 write_cell in {4-8} 830 0
-  gft_feed_store_list_bank_0 write_cell in {54-62} 846 0
-  gft_feed_store_list_bank_0 write_cell in {9-10 12} 868 0
-  gft_feed_store_list_bank_0 write_cell in {25-26} 886 0
-  gft_feed_store_list_bank_0 write_cell in {0-3} 916 0
-  gft_feed_store_list_bank_0 write_cell in {18-24 32-35 41} 989 0
-  gft_feed_store_list_bank_0 write_cell in {28-31 36-40 42-44} 1048 0
-  gft_feed_store_list_bank_0 write_cell in {27 46-53} 1118 0
-  gft_feed_store_list_bank_0 write_cell in {45} 1162 0
-  gft_feed_store_list_bank_0 write_next in {1 4 6} 953 0
-  gft_feed_store_list_bank_0 write_next in {2 5 7-8} 1141 0
-  gft_feed_store_list_bank_0 write_next in {0 3} 1191 0
-  gft_feed_store_list_bank_0 write_next in {18-26} 1203 0
-  gft_feed_store_list_bank_0 write_next in {33-34 36 38-53} 1672 0
-  gft_feed_store_list_bank_0 write_next in {27-32 35 37 54 59} 1734 0
-  gft_feed_store_list_bank_0 write_next in {55-58 60-62} 1785 0
-  gft_feed_store_list_bank_0 write_next in {9-17} 1824 0
-  gft_feed_store_list_bank_0 write_valid in {2} 951 0
-  gft_feed_store_list_bank_0 write_valid in {1} 1217 0
-  gft_feed_store_list_bank_0 write_valid in {4-5} 1373 0
-  gft_feed_store_list_bank_0 write_valid in {0} 1380 0
-  gft_feed_store_list_bank_0 write_valid in {3 6} 1508 0
-  gft_feed_store_list_bank_1 list_head in {0-8} 432 0
-  gft_feed_store_list_bank_1 list_head_link out {0-4 6-8} 1181 0
-  gft_feed_store_list_bank_1 list_head_link out {5} 1257 0
-  gft_feed_store_list_bank_1 list_second in {0-8} 1498 0
-  gft_feed_store_list_bank_1 list_second_link out {0-8} 2140 0
-  gft_feed_store_list_bank_1 walk_cell in {1-8} 611 0
-  gft_feed_store_list_bank_1 walk_cell in {0} 648 0
-  gft_feed_store_list_bank_1 walk_link out {0-8} 1583 0
-  gft_feed_store_list_bank_1 write_cell in {11 13-17} 795 0
-  gft_feed_store_list_bank_1 write_cell in {4-8} 830 0
-  gft_feed_store_list_bank_1 write_cell in {54-62} 846 0
-  gft_feed_store_list_bank_1 write_cell in {9-10 12} 868 0
-  gft_feed_store_list_bank_1 write_cell in {25-26} 886 0
-  gft_feed_store_list_bank_1 write_cell in {0-3} 916 0
-  gft_feed_store_list_bank_1 write_cell in {18-24 32-35 41} 989 0
-  gft_feed_store_list_bank_1 write_cell in {28-31 36-40 42-44} 1048 0
-  gft_feed_store_list_bank_1 write_cell in {27 46-53} 1118 0
-  gft_feed_store_list_bank_1 write_cell in {45} 1162 0
-  gft_feed_store_list_bank_1 write_next in {1 4 6} 953 0
-  gft_feed_store_list_bank_1 write_next in {2 5 7-8} 1141 0
-  gft_feed_store_list_bank_1 write_next in {0 3} 1191 0
-  gft_feed_store_list_bank_1 write_next in {18-26} 1203 0
-  gft_feed_store_list_bank_1 write_next in {33-34 36 38-53} 1672 0
-  gft_feed_store_list_bank_1 write_next in {27-32 35 37 54 59} 1734 0
-  gft_feed_store_list_bank_1 write_next in {55-58 60-62} 1785 0
-  gft_feed_store_list_bank_1 write_next in {9-17} 1824 0
-  gft_feed_store_list_bank_1 write_valid in {2} 951 0
-  gft_feed_store_list_bank_1 write_valid in {1} 1217 0
-  gft_feed_store_list_bank_1 write_valid in {4-5} 1373 0
-  gft_feed_store_list_bank_1 write_valid in {0} 1380 0
-  gft_feed_store_list_bank_1 write_valid in {3 6} 1508 0
-  gft_feed_store_list_bank_2 list_head in {0-8} 432 0
-  gft_feed_store_list_bank_2 list_head_link out {0-4 6-8} 1154 0
-  gft_feed_store_list_bank_2 list_head_link out {5} 1211 0
-  gft_feed_store_list_bank_2 list_second in {0-8} 1498 0
-  gft_feed_store_list_bank_2 list_second_link out {0-8} 2145 0
-  gft_feed_store_list_bank_2 walk_cell in {1-8} 611 0
-  gft_feed_store_list_bank_2 walk_cell in {0} 648 0
-  gft_feed_store_list_bank_2 walk_link out {0-8} 1606 0
-  gft_feed_store_list_bank_2 write_cell in {11 13-17} 795 0
-  gft_feed_store_list_bank_2 write_cell in {4-8} 830 0
-  gft_feed_store_list_bank_2 write_cell in {54-62} 846 0
-  gft_feed_store_list_bank_2 write_cell in {9-10 12} 868 0
-  gft_feed_store_list_bank_2 write_cell in {25-26} 886 0
-  gft_feed_store_list_bank_2 write_cell in {0-3} 916 0
-  gft_feed_store_list_bank_2 write_cell in {18-24 32-35 41} 989 0
-  gft_feed_store_list_bank_2 write_cell in {28-31 36-40 42-44} 1048 0
-  gft_feed_store_list_bank_2 write_cell in {27 46-53} 1118 0
-  gft_feed_store_list_bank_2 write_cell in {45} 1162 0
-  gft_feed_store_list_bank_2 write_next in {1 4 6} 953 0
-  gft_feed_store_list_bank_2 write_next in {2 5 7-8} 1141 0
-  gft_feed_store_list_bank_2 write_next in {0 3} 1191 0
-  gft_feed_store_list_bank_2 write_next in {18-26} 1203 0
-  gft_feed_store_list_bank_2 write_next in {33-34 36 38-53} 1672 0
-  gft_feed_store_list_bank_2 write_next in {27-32 35 37 54 59} 1734 0
-  gft_feed_store_list_bank_2 write_next in {55-58 60-62} 1785 0
-  gft_feed_store_list_bank_2 write_next in {9-17} 1824 0
-  gft_feed_store_list_bank_2 write_valid in {2} 951 0
-  gft_feed_store_list_bank_2 write_valid in {1} 1217 0
-  gft_feed_store_list_bank_2 write_valid in {4-5} 1373 0
-  gft_feed_store_list_bank_2 write_valid in {0} 1380 0
-  gft_feed_store_list_bank_2 write_valid in {3 6} 1508 0
-  gft_feed_store_list_bank_3 list_head in {0-8} 432 0
-  gft_feed_store_list_bank_3 list_head_link out {0-4 6-8} 1197 0
-  gft_feed_store_list_bank_3 list_head_link out {5} 1274 0
-  gft_feed_store_list_bank_3 list_second in {0-8} 1498 0
-  gft_feed_store_list_bank_3 list_second_link out {0-8} 2145 0
-  gft_feed_store_list_bank_3 walk_cell in {1-8} 611 0
-  gft_feed_store_list_bank_3 walk_cell in {0} 648 0
-  gft_feed_store_list_bank_3 walk_link out {0-8} 1560 0
-  gft_feed_store_list_bank_3 write_cell in {11 13-17} 795 0
-  gft_feed_store_list_bank_3 write_cell in {4-8} 830 0
-  gft_feed_store_list_bank_3 write_cell in {54-62} 846 0
-  gft_feed_store_list_bank_3 write_cell in {9-10 12} 868 0
-  gft_feed_store_list_bank_3 write_cell in {25-26} 886 0
-  gft_feed_store_list_bank_3 write_cell in {0-3} 916 0
-  gft_feed_store_list_bank_3 write_cell in {18-24 32-35 41} 989 0
-  gft_feed_store_list_bank_3 write_cell in {28-31 36-40 42-44} 1048 0
-  gft_feed_store_list_bank_3 write_cell in {27 46-53} 1118 0
-  gft_feed_store_list_bank_3 write_cell in {45} 1162 0
-  gft_feed_store_list_bank_3 write_next in {1 4 6} 953 0
-  gft_feed_store_list_bank_3 write_next in {2 5 7-8} 1141 0
-  gft_feed_store_list_bank_3 write_next in {0 3} 1191 0
-  gft_feed_store_list_bank_3 write_next in {18-26} 1203 0
-  gft_feed_store_list_bank_3 write_next in {33-34 36 38-53} 1672 0
-  gft_feed_store_list_bank_3 write_next in {27-32 35 37 54 59} 1734 0
-  gft_feed_store_list_bank_3 write_next in {55-58 60-62} 1785 0
-  gft_feed_store_list_bank_3 write_next in {9-17} 1824 0
-  gft_feed_store_list_bank_3 write_valid in {2} 951 0
-  gft_feed_store_list_bank_3 write_valid in {1} 1217 0
-  gft_feed_store_list_bank_3 write_valid in {4-5} 1373 0
-  gft_feed_store_list_bank_3 write_valid in {0} 1380 0
-  gft_feed_store_list_bank_3 write_valid in {3 6} 1508 0
-  gft_feed_store_list_control decide_chain in {0-1 28-32} 597 0
-  gft_feed_store_list_control decide_chain in {2-3 11 15-27} 663 0
-  gft_feed_store_list_control decide_chain in {4-6 8 10 12-14} 723 0
-  gft_feed_store_list_control decide_chain in {7 9} 771 0
-  gft_feed_store_list_control head out {0-8} 432 0
-  gft_feed_store_list_control head_link in {0-4 6-8 18-22 24-26} 1154 0
-  gft_feed_store_list_control head_link in {9-13 15-17} 1181 0
-  gft_feed_store_list_control head_link in {27-31 33-35} 1197 0
-  gft_feed_store_list_control head_link in {23} 1211 0
-  gft_feed_store_list_control head_link in {5} 1214 0
-  gft_feed_store_list_control head_link in {14} 1257 0
-  gft_feed_store_list_control head_link in {32} 1274 0
-  gft_feed_store_list_control init_done out {} 593 0
-  gft_feed_store_list_control pop in {1} 985 0
-  gft_feed_store_list_control pop in {0} 1109 0
-  gft_feed_store_list_control pop_cell out {0-2 4-8} 717 0
-  gft_feed_store_list_control pop_cell out {3} 751 0
-  gft_feed_store_list_control pop_cell out {9-17} 1526 0
-  gft_feed_store_list_control read_free in {15} 707 0
-  gft_feed_store_list_control read_free in {0-1 14 16} 771 0
-  gft_feed_store_list_control read_free in {2-3 10-13 17-18} 836 0
-  gft_feed_store_list_control read_free in {4-6 20-21 24-27} 903 0
-  gft_feed_store_list_control read_free in {7-9 19 23 32} 945 0
-  gft_feed_store_list_control read_free in {22} 1022 0
-  gft_feed_store_list_control second out {0-8} 1498 0
-  gft_feed_store_list_control second_link in {0-8} 2125 0
-  gft_feed_store_list_control second_link in {9-17} 2140 0
-  gft_feed_store_list_control second_link in {18-35} 2145 0
-  gft_feed_store_list_control write_cell out {36-44} 846 0
-  gft_feed_store_list_control write_cell out {7-8} 886 0
-  gft_feed_store_list_control write_cell out {0-6 14-17 23} 989 0
-  gft_feed_store_list_control write_cell out {10-13 18-22 24-26} 1048 0
-  gft_feed_store_list_control write_cell out {9 28-35} 1118 0
-  gft_feed_store_list_control write_cell out {27} 1162 0
-  gft_feed_store_list_control write_next out {0-8} 1203 0
-  gft_feed_store_list_control write_next out {15-16 18 20-35} 1672 0
-  gft_feed_store_list_control write_next out {9-14 17 19 36 41} 1734 0
-  gft_feed_store_list_control write_next out {37-40 42-44} 1785 0
-  gft_feed_store_list_control write_valid out {0} 951 0
-  gft_feed_store_list_control write_valid out {2-3} 1373 0
-  gft_feed_store_list_control write_valid out {1 4} 1508 0
-  gft_feed_store_list_control writer_free in {1-2 11-12 14-16} 838 0
-  gft_feed_store_list_control writer_free in {0 3 10 13 17-18} 905 0
-  gft_feed_store_list_control writer_free in {33-36 53} 932 0
-  gft_feed_store_list_control writer_free in {56 59} 1022 0
-  gft_feed_store_list_control writer_free in {19 32} 1100 0
-  gft_feed_store_list_control writer_free in {60 65} 1109 0
-  gft_feed_store_list_control writer_free in {20-21 23-27} 1163 0
-  gft_feed_store_list_control writer_free in {52 54 57-58} 1173 0
-  gft_feed_store_list_control writer_free in {55} 1232 0
-  gft_feed_store_list_control writer_free in {22} 1247 0
-  gft_feed_store_list_control writer_free in {43-51} 1706 0
-  gft_feed_store_ram descriptor_read in {} 1689 0
-  gft_feed_store_ram descriptor_read_cell in {7-8} 1909 0
-  gft_feed_store_ram descriptor_read_cell in {0-6} 2053 0
-  gft_feed_store_ram descriptor_read_length out {0-2} 1212 0
-  gft_feed_store_ram descriptor_read_length out {3-4} 1286 0
-  gft_feed_store_ram descriptor_read_length out {5-7} 1374 0
-  gft_feed_store_ram descriptor_read_length out {8-9} 1465 0
-  gft_feed_store_ram descriptor_read_length out {10} 1547 0
-  gft_feed_store_ram descriptor_write in {1} 1685 0
-  gft_feed_store_ram descriptor_write in {0} 1727 0
-  gft_feed_store_ram descriptor_write_cell in {10} 1334 0
-  gft_feed_store_ram descriptor_write_cell in {13 16} 1425 0
-  gft_feed_store_ram descriptor_write_cell in {0-6} 1531 0
-  gft_feed_store_ram descriptor_write_cell in {9 11-12 14-15 17} 1555 0
-  gft_feed_store_ram descriptor_write_cell in {7-8} 1582 0
-  gft_feed_store_ram descriptor_write_length in {0-10} 1477 0
-  gft_feed_store_ram descriptor_write_length in {11-21} 1487 0
-  gft_feed_store_ram read_data out {0-255} 1776 0
-  gft_feed_store_ram reader_addr in {0-1} 935 0
-  gft_feed_store_ram reader_addr in {2-7} 1090 0
-  gft_feed_store_ram reader_addr in {9-10} 1162 0
-  gft_feed_store_ram reader_addr in {8} 1218 0
-  gft_feed_store_ram reader_grant out {} 1272 0
-  gft_feed_store_ram reader_request in {} 643 0
-  gft_feed_store_ram writer_addr in {3-7} 1168 0
-  gft_feed_store_ram writer_addr in {2 9} 1243 0
-  gft_feed_store_ram writer_addr in {11-12} 1321 0
-  gft_feed_store_ram writer_addr in {0-1 8 10} 1325 0
-  gft_feed_store_ram writer_addr in {13-18} 1388 0
-  gft_feed_store_ram writer_addr in {19-21} 1494 0
-  gft_feed_store_ram writer_data in {77} 1213 0
-  gft_feed_store_ram writer_data in {501} 1215 0
-  gft_feed_store_ram writer_data in {13 16 25 27 33-35 37 40 43 48-49 52 73 75 80 89 93 97-98 101 104 107 110 112-113 116 137 141 144 153 157 161-162 165 168 171 174 176-177 180 194-195 197 199-200 203 205-206 208-209 217 219-221 225-227 229 232 235 237-238 240-241 244} 1322 0
-  gft_feed_store_ram writer_data in {257-259 261 263-265 267 269-270 272-273 278 281 283 285-294 296 299-300 302-310 312 322-323 325 327-329 331 333-334 336-337 345 347-349 353-354 356-358 360 363 366-369 372 374 386-387 389 391-393 395-398 400 409 411-414 417-422 424 427 429-430 432-433 436 438 440 448 450-451 453 455-457 459-462 464-465 473 475-478 481-486 488 491-492 494-497 500 502 504 511} 1355 0
-  gft_feed_store_ram writer_data in {0-12 14-15 17-24 26 28-32 36 38-39 41-42 44-47 50-51 53-72 74 76 78-79 81-88 90-92 94-96 99-100 102-103 105-106 108-109 111 114-115 117-136 138-140 142-143 145-152 154-156 158-160 163-164 166-167 169-170 172-173 175 178-179 181-193 196 198 201-202 204 207 210-216 218 222-224 228 230-231 233-234 236 239 242-243 245-255} 1393 0
-  gft_feed_store_ram writer_data in {256 260 262 266 268 271 274-277 279-280 282 284 295 297-298 301 311 313-321 324 326 330 332 335 338-344 346 350-352 355 359 361-362 364-365 370-371 373 375-385 388 390 394 399 401-408 410 415-416 423 425-426 428 431 434-435 437 439 441-447 449 452 454 458 463 466-472 474 479-480 487 489-490 493 498-499 503 505-510} 1403 0
-  gft_feed_store_ram writer_grant out {0-1} 872 0
-  gft_feed_store_ram writer_request in {1} 521 0
-  gft_feed_store_ram writer_request in {0} 532 0
-  gft_feed_store_ram writer_urgent in {0} 469 0
-  gft_feed_store_ram writer_urgent in {1} 491 0
-  gft_feed_store_ram writer_write in {0} 1477 0
-  gft_feed_store_ram writer_write in {1} 1485 0
-  gft_feed_store_reader descriptor_cell out {7-8} 1909 0
-  gft_feed_store_reader descriptor_cell out {0-6} 2053 0
-  gft_feed_store_reader descriptor_length in {0-2} 1212 0
-  gft_feed_store_reader descriptor_length in {3-4} 1286 0
-  gft_feed_store_reader descriptor_length in {5-7} 1374 0
-  gft_feed_store_reader descriptor_length in {8-9} 1465 0
-  gft_feed_store_reader descriptor_length in {10} 1547 0
-  gft_feed_store_reader descriptor_read out {} 1689 0
-  gft_feed_store_reader init_done in {} 593 0
-  gft_feed_store_reader out_store_drop in {} 427 0
-  gft_feed_store_reader out_store_read in {31} 771 0
-  gft_feed_store_reader out_store_read in {19-27} 953 0
-  gft_feed_store_reader out_store_read in {0-18} 1315 0
-  gft_feed_store_reader out_store_read in {28-30} 1388 0
-  gft_feed_store_reader out_store_ready in {} 718 0
-  gft_feed_store_reader ram_addr out {0-1} 935 0
-  gft_feed_store_reader ram_addr out {2-7} 1090 0
-  gft_feed_store_reader ram_addr out {9-10} 1162 0
-  gft_feed_store_reader ram_addr out {8} 1218 0
-  gft_feed_store_reader ram_data in {0-255} 1776 0
-  gft_feed_store_reader ram_grant in {} 1272 0
-  gft_feed_store_reader ram_request out {} 643 0
-  gft_feed_store_reader read_free out {15 28-30} 707 0
-  gft_feed_store_reader read_free out {0-1 14 16} 771 0
-  gft_feed_store_reader read_free out {2-3 10-13 17-18} 836 0
-  gft_feed_store_reader read_free out {4-6 20-21 24-27} 903 0
-  gft_feed_store_reader read_free out {7-9 19 23 32} 945 0
-  gft_feed_store_reader read_free out {22} 1022 0
-  gft_feed_store_reader store_out_read_ready out {} 1303 0
-  gft_feed_store_reader store_out_valid out {} 882 0
-  gft_feed_store_reader store_out_word out {8-12 24-28} 1038 0
-  gft_feed_store_reader store_out_word out {13-14 29-30} 1130 0
-  gft_feed_store_reader store_out_word out {15 31 35-46 48-52 55-63} 1217 0
-  gft_feed_store_reader store_out_word out {0-2 16-17 32-34 47 53-54 68} 1279 0
-  gft_feed_store_reader store_out_word out {3-4 18-20 65-67 69} 1336 0
-  gft_feed_store_reader store_out_word out {5-6 21-22} 1430 0
-  gft_feed_store_reader store_out_word out {7 23} 1492 0
-  gft_feed_store_reader walk_cell out {1-8} 611 0
-  gft_feed_store_reader walk_cell out {0} 648 0
-  gft_feed_store_reader walk_link in {27-35} 1560 0
-  gft_feed_store_reader walk_link in {0-8} 1575 0
-  gft_feed_store_reader walk_link in {9-17} 1583 0
-  gft_feed_store_reader walk_link in {18-26} 1606 0
-  gft_feed_store_writer_a descriptor_cell out {0-6} 1531 0
-  gft_feed_store_writer_a descriptor_cell out {7-8} 1582 0
-  gft_feed_store_writer_a descriptor_length out {0-10} 1477 0
-  gft_feed_store_writer_a descriptor_write out {} 1727 0
-  gft_feed_store_writer_a grant_cells in {0-3} 601 0
-  gft_feed_store_writer_a grant_feed in {0-2} 524 0
-  gft_feed_store_writer_a grant_push in {} 1365 0
-  gft_feed_store_writer_a grant_room out {} 703 0
-  gft_feed_store_writer_a link_cell out {4-8} 830 0
-  gft_feed_store_writer_a link_cell out {0-3} 916 0
-  gft_feed_store_writer_a link_next out {1 4 6} 953 0
-  gft_feed_store_writer_a link_next out {2 5 7-8} 1141 0
-  gft_feed_store_writer_a link_next out {0 3} 1191 0
-  gft_feed_store_writer_a link_valid out {} 1380 0
-  gft_feed_store_writer_a parse_store_valid in {} 465 0
-  gft_feed_store_writer_a parse_store_word in {69} 476 0
-  gft_feed_store_writer_a parse_store_word in {67-68} 885 0
-  gft_feed_store_writer_a parse_store_word in {65-66} 921 0
-  gft_feed_store_writer_a parse_store_word in {0-64} 1289 0
-  gft_feed_store_writer_a pop out {} 1109 0
-  gft_feed_store_writer_a pop_cell in {0-2 4-8} 717 0
-  gft_feed_store_writer_a pop_cell in {3} 751 0
-  gft_feed_store_writer_a ram_addr out {3-7} 1168 0
-  gft_feed_store_writer_a ram_addr out {2 9} 1243 0
-  gft_feed_store_writer_a ram_addr out {0-1 8 10} 1325 0
-  gft_feed_store_writer_a ram_data out {77} 1213 0
-  gft_feed_store_writer_a ram_data out {13 16 25 27 33-35 37 40 43 48-49 52 73 75 80 89 93 97-98 101 104 107 110 112-113 116 137 141 144 153 157 161-162 165 168 171 174 176-177 180 194-195 197 199-200 203 205-206 208-209 217 219-221 225-227 229 232 235 237-238 240-241 244} 1322 0
-  gft_feed_store_writer_a ram_data out {0-12 14-15 17-24 26 28-32 36 38-39 41-42 44-47 50-51 53-72 74 76 78-79 81-88 90-92 94-96 99-100 102-103 105-106 108-109 111 114-115 117-136 138-140 142-143 145-152 154-156 158-160 163-164 166-167 169-170 172-173 175 178-179 181-193 196 198 201-202 204 207 210-216 218 222-224 228 230-231 233-234 236 239 242-243 245-255} 1393 0
-  gft_feed_store_writer_a ram_grant in {} 872 0
-  gft_feed_store_writer_a ram_request out {} 532 0
-  gft_feed_store_writer_a ram_urgent out {} 469 0
-  gft_feed_store_writer_a ram_write out {} 1477 0
-  gft_feed_store_writer_a release_cells out {0-1} 981 0
-  gft_feed_store_writer_a release_cells out {2} 1106 0
-  gft_feed_store_writer_a release_cells out {3} 1176 0
-  gft_feed_store_writer_a release_feed out {0-2} 845 0
-  gft_feed_store_writer_a release_valid out {} 1082 0
-  gft_feed_store_writer_a store_decide_stored out {24} 773 0
-  gft_feed_store_writer_a store_decide_stored out {0-22} 1164 0
-  gft_feed_store_writer_a writer_free out {1-2 11-12 14-16} 838 0
-  gft_feed_store_writer_a writer_free out {0 3 10 13 17-18} 905 0
-  gft_feed_store_writer_a writer_free out {19 32} 1100 0
-  gft_feed_store_writer_a writer_free out {20-21 23-27} 1163 0
-  gft_feed_store_writer_a writer_free out {22} 1247 0
-  gft_feed_store_writer_b descriptor_cell out {1} 1334 0
-  gft_feed_store_writer_b descriptor_cell out {4 7} 1425 0
-  gft_feed_store_writer_b descriptor_cell out {0 2-3 5-6 8} 1555 0
-  gft_feed_store_writer_b descriptor_length out {0-10} 1487 0
-  gft_feed_store_writer_b descriptor_write out {} 1685 0
-  gft_feed_store_writer_b grant_cells in {0-3} 601 0
-  gft_feed_store_writer_b grant_feed in {0-2} 524 0
-  gft_feed_store_writer_b grant_push in {} 1365 0
-  gft_feed_store_writer_b grant_room out {} 738 0
-  gft_feed_store_writer_b link_cell out {2 4-8} 795 0
-  gft_feed_store_writer_b link_cell out {0-1 3} 868 0
-  gft_feed_store_writer_b link_next out {0-8} 1824 0
-  gft_feed_store_writer_b link_valid out {} 1217 0
-  gft_feed_store_writer_b parse_store_valid in {} 498 0
-  gft_feed_store_writer_b parse_store_word in {69} 511 0
-  gft_feed_store_writer_b parse_store_word in {65-68} 913 0
-  gft_feed_store_writer_b parse_store_word in {0-64} 1290 0
-  gft_feed_store_writer_b pop out {} 985 0
-  gft_feed_store_writer_b pop_cell in {0-8} 1526 0
-  gft_feed_store_writer_b ram_addr out {0-1} 1321 0
-  gft_feed_store_writer_b ram_addr out {2-7} 1388 0
-  gft_feed_store_writer_b ram_addr out {8-10} 1494 0
-  gft_feed_store_writer_b ram_data out {245} 1215 0
-  gft_feed_store_writer_b ram_data out {1-3 5 7-9 11 13-14 16-17 22 25 27 29-38 40 43-44 46-54 56 66-67 69 71-73 75 77-78 80-81 89 91-93 97-98 100-102 104 107 110-113 116 118 130-131 133 135-137 139-142 144 153 155-158 161-166 168 171 173-174 176-177 180 182 184 192 194-195 197 199-201 203-206 208-209 217 219-222 225-230 232 235-236 238-241 244 246 248 255} 1355 0
-  gft_feed_store_writer_b ram_data out {0 4 6 10 12 15 18-21 23-24 26 28 39 41-42 45 55 57-65 68 70 74 76 79 82-88 90 94-96 99 103 105-106 108-109 114-115 117 119-129 132 134 138 143 145-152 154 159-160 167 169-170 172 175 178-179 181 183 185-191 193 196 198 202 207 210-216 218 223-224 231 233-234 237 242-243 247 249-254} 1403 0
-  gft_feed_store_writer_b ram_grant in {} 872 0
-  gft_feed_store_writer_b ram_request out {} 521 0
-  gft_feed_store_writer_b ram_urgent out {} 491 0
-  gft_feed_store_writer_b ram_write out {} 1485 0
-  gft_feed_store_writer_b release_cells out {0-1} 1096 0
-  gft_feed_store_writer_b release_cells out {2} 1197 0
-  gft_feed_store_writer_b release_cells out {3} 1278 0
-  gft_feed_store_writer_b release_feed out {0-2} 1134 0
-  gft_feed_store_writer_b release_valid out {} 1198 0
-  gft_feed_store_writer_b store_decide_stored out {24} 805 0
-  gft_feed_store_writer_b store_decide_stored out {0-22} 1158 0
-  gft_feed_store_writer_b writer_free out {0-3 20} 932 0
-  gft_feed_store_writer_b writer_free out {23 26} 1022 0
-  gft_feed_store_writer_b writer_free out {27 32} 1109 0
-  gft_feed_store_writer_b writer_free out {19 21 24-25} 1173 0
-  gft_feed_store_writer_b writer_free out {22} 1232 0
-  gft_feed_store_writer_b writer_free out {10-18} 1706 0
+  gft_feed_regs store_regs_feed_cells in {0 2 9-10 20 30-32 40-41 44 48-50 60 69-70 72-74} 1056 0
+  gft_feed_regs store_regs_feed_cells in {1 3-8 11-12 19 21-22 28-29 33-37 39 42-43 45-46 51-52 58 68 71 75-79} 1117 0
+  gft_feed_regs store_regs_feed_cells in {13-18 23-27 38 53-55 59 61-66} 1179 0
+  gft_feed_regs store_regs_feed_cells in {47 56-57} 1238 0
+  gft_feed_regs store_regs_feed_cells in {67} 1280 0
+  gft_feed_regs store_regs_free_cells in {1 6-7} 1051 0
+  gft_feed_regs store_regs_free_cells in {3 8-9} 1120 0
+  gft_feed_regs store_regs_free_cells in {2 4-5} 1179 0
+  gft_feed_regs store_regs_free_cells in {0} 1270 0
+  gft_feed_regs store_regs_init_done in {} 660 0
+  gft_feed_request decide_request in {87} 716 0
+  gft_feed_request decide_request in {84-86} 901 0
+  gft_feed_request decide_request in {0} 1102 0
+  gft_feed_request decide_request in {4-83} 1316 0
+  gft_feed_request pcsrx_request_link in {5} 619 0
+  gft_feed_request pcsrx_request_link in {0-1} 678 0
+  gft_feed_request pcsrx_request_link in {6} 714 0
+  gft_feed_request pcsrx_request_link in {2} 1034 0
+  gft_feed_request pcsrx_request_link in {7-9} 1157 0
+  gft_feed_request pcsrx_request_link in {3-4} 1193 0
+  gft_feed_request regs_request_cfg in {4-5 7-9 11-14 48-55} 606 0
+  gft_feed_request regs_request_cfg in {0-2 15 56-58} 666 0
+  gft_feed_request regs_request_cfg in {59-60} 727 0
+  gft_feed_request regs_request_cfg in {61-62} 797 0
+  gft_feed_request regs_request_cfg in {20 63-64} 888 0
+  gft_feed_request regs_request_cfg in {17-19 21-31 33-47 65-67} 950 0
+  gft_feed_request regs_request_cfg in {16 32 178-181 185 198-205 210 212-213} 1024 0
+  gft_feed_request regs_request_cfg in {182-184 186-187 189-197 206-209 211 214-220 222-225} 1085 0
+  gft_feed_request regs_request_cfg in {68 188 221} 1125 0
+  gft_feed_request regs_request_cfg in {69-177 226-273} 1335 0
+  gft_feed_request regs_request_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 601 0
+  gft_feed_request regs_request_feed_cfg in {16 19 38 60 83 157-160 221-223 225 257-259 269-271 283-284 381 401 403 405-408 410 416-419 422 427-430 432-435 442-448 452-457 502 566 586-588 590-593 595 601-606 608 613-615 617-620 627-633 638-641 643 754-756 759 775-778 780 790-793 797-800 812-814 823-826 961-963 965 982-985 1008-1011 1143 1145-1148 1150 1160-1163 1170 1172-1175 1182-1185 1188 1193-1196 1198 1326-1328 1330-1333 1335 1343-1344 1355 1359 1367-1373 1380} 967 0
+  gft_feed_request regs_request_feed_cfg in {10-11 14-15 18 20-25 29 31-37 39-41 46-50 52-53 57-59 61-66 72-82 84-88 93-96 101-109 114-116 125-132 161-164 173-174 176 194-196 203-204 207-208 210-213 215-218 220 231-239 242-251 260-268 272-273 282 285-289 291 302 304-305 310-313 330-333 338 340-341 358-362 379-380 384-386 388-389 393 395 399 402 404 409 411 420-421 423 431 436 449-451 458 463-466 471-478 483-486 495-501 503-506 523-526 535-538 564-565 571-573 575-585 589 594 596 599-600 607 609-612 616 621 623 625-626 634-637 642 648-651 655-663 668-671 676-679 684-687 708-711 719-723 749-751 758 760-765 769 771-774 779 786-789 802-806 809 815-822 827-828 833-836 842-848 853-856 865-869 871-872 881-884 893-897 901-904 911 917-920 934-938 942-944 947-948 950 952-953 955-958 960 967 970-980 987-1007 1012-1013 1021 1026-1029 1032-1033 1038-1041 1050-1051 1053-1057 1066-1069 1078-1081 1086-1089 1102-1105 1119-1121 1128 1131-1133 1135 1141-1142 1144 1149 1156-1159 1164-1165 1167-1169 1171 1176 1186-1187 1189-1192 1197 1203-1206 1211-1218 1223-1226 1231-1236 1239-1242 1245 1263-1266 1271-1274 1279-1281 1304-1306 1309-1311 1313-1314 1316-1320 1324 1329 1334 1336 1341-1342 1345-1348 1352-1354 1356-1358 1360-1361 1374-1379 1381-1383 1388-1391 1400-1404 1407 1412-1415 1420-1423 1448-1451 1455-1463} 1028 0
+  gft_feed_request regs_request_feed_cfg in {9 12-13 17 26-28 30 42-45 51 54-56 67-71 89-92 97-100 110-113 117-124 133-136 141-144 149-156 165-172 175 177-180 197-202 205-206 209 214 219 224 226-230 240-241 252-256 274-281 290 292-301 303 306-309 314-321 326-329 339 342-357 363-369 382-383 387 390-392 394 396-398 400 412-415 424-426 437-441 459-462 467-470 479-482 487-494 511-514 519-522 527-534 543-546 551-554 567-570 574 597-598 622 624 644-647 652-654 664-667 672-675 680-683 688-695 704-707 712-718 731 736-739 752-753 757 766-768 770 781-785 794-796 801 807-808 810-811 829-832 837-841 849-852 857-858 860 862-864 870 873-880 885-892 898-900 905-910 912-916 921-924 939-941 945-946 949 951 954 959 964 966 968-969 981 986 1014-1020 1022-1025 1030-1031 1034-1037 1042-1049 1052 1058-1065 1070-1077 1082-1085 1090-1101 1106-1109 1122-1127 1129-1130 1134 1136-1140 1151-1155 1166 1177-1181 1199-1202 1207-1210 1219-1222 1227-1230 1237-1238 1243-1244 1246-1250 1267-1270 1275-1278 1282 1287-1290 1307-1308 1312 1315 1321-1323 1325 1337-1340 1349-1351 1362-1366 1384-1387 1392-1399 1405-1406 1408-1411 1416-1419 1424-1431 1436-1439 1441-1447 1452-1454 1470-1475} 1088 0
+  gft_feed_request regs_request_feed_cfg in {137-140 145-148 181-184 322-325 334-337 507-510 515-518 539-542 547-550 696-703 724-730 732-735 859 861 1251-1262 1283-1286 1291-1294 1432-1435 1440 1464-1469 1476-1479} 1142 0
+  gft_feed_request request_decide_ready out {} 1317 0
+  gft_feed_request request_tx_valid out {0-1} 988 0
+  gft_feed_request request_tx_word out {66} 1509 0
+  gft_feed_request request_tx_word out {67-72 139-145} 1630 0
+  gft_feed_request request_tx_word out {1-14 16-28 30-31 33 35-55 59 61-62 74-81 85-87 89-97 101 108 111-112 119 121-126 128 135} 1729 0
+  gft_feed_request request_tx_word out {0 15 29 32 34 56-58 60 63 73 82-84 88 98-100 102-107 109-110 113-118 120 127 129-134 136} 1786 0
+  gft_feed_request tx_request_ready in {1} 1322 0
+  gft_feed_request tx_request_ready in {0} 1340 0
+  gft_feed_store_count available out {1 6-7} 1051 0
+  gft_feed_store_count available out {3 8-9} 1120 0
+  gft_feed_store_count available out {2 4-5} 1179 0
+  gft_feed_store_count available out {0} 1270 0
+  gft_feed_store_count decide_chain in {16 18 28-32} 604 0
+  gft_feed_store_count decide_chain in {0-3 10-15 17 19-27} 663 0
+  gft_feed_store_count decide_chain in {4-8} 740 0
+  gft_feed_store_count decide_chain in {9} 841 0
+  gft_feed_store_count decide_store_alloc in {1 3 5-7} 560 0
+  gft_feed_store_count decide_store_alloc in {0 2 4 8} 617 0
+  gft_feed_store_count decide_store_alloc in {9} 668 0
+  gft_feed_store_count feed_cells out {0 2 9-10 20 30-32 40-41 44 48-50 60 69-70 72-74} 1056 0
+  gft_feed_store_count feed_cells out {1 3-8 11-12 19 21-22 28-29 33-37 39 42-43 45-46 51-52 58 68 71 75-79} 1117 0
+  gft_feed_store_count feed_cells out {13-18 23-27 38 53-55 59 61-66} 1179 0
+  gft_feed_store_count feed_cells out {47 56-57} 1238 0
+  gft_feed_store_count feed_cells out {67} 1280 0
+  gft_feed_store_count grant_push out {0-1} 1542 0
+  gft_feed_store_count grant_room in {1} 722 0
+  gft_feed_store_count grant_room in {0} 724 0
+  gft_feed_store_count init_done in {} 660 0
+  gft_feed_store_count read_free in {10-16 28-30} 728 0
+  gft_feed_store_count read_free in {0-1 17-18} 789 0
+  gft_feed_store_count read_free in {2-3 19 23 25-26} 876 0
+  gft_feed_store_count read_free in {4-5 7-9 20-22 24 27 32} 937 0
+  gft_feed_store_count read_free in {6} 980 0
+  gft_feed_store_count regs_store_feed_cfg in {0-8 185-193 370-378 555-563 740-748 925-933 1110-1118 1295-1303} 601 0
+  gft_feed_store_count regs_store_feed_cfg in {16 19 38 60 83 157-160 221-223 225 257-259 269-271 283-284 381 401 403 405-408 410 416-419 422 427-430 432-435 442-448 452-457 502 566 586-588 590-593 595 601-606 608 613-615 617-620 627-633 638-641 643 754-756 759 775-778 780 790-793 797-800 812-814 823-826 961-963 965 982-985 1008-1011 1143 1145-1148 1150 1160-1163 1170 1172-1175 1182-1185 1188 1193-1196 1198 1326-1328 1330-1333 1335 1343-1344 1355 1359 1367-1373 1380} 967 0
+  gft_feed_store_count regs_store_feed_cfg in {10-11 14-15 18 20-25 29 31-37 39-41 46-50 52-53 57-59 61-66 72-82 84-88 93-96 101-109 114-116 125-132 161-164 173-174 176 194-196 203-204 207-208 210-213 215-218 220 231-239 242-251 260-268 272-273 282 285-289 291 302 304-305 310-313 330-333 338 340-341 358-362 379-380 384-386 388-389 393 395 399 402 404 409 411 420-421 423 431 436 449-451 458 463-466 471-478 483-486 495-501 503-506 523-526 535-538 564-565 571-573 575-585 589 594 596 599-600 607 609-612 616 621 623 625-626 634-637 642 648-651 655-663 668-671 676-679 684-687 708-711 719-723 749-751 758 760-765 769 771-774 779 786-789 802-806 809 815-822 827-828 833-836 842-848 853-856 865-869 871-872 881-884 893-897 901-904 911 917-920 934-938 942-944 947-948 950 952-953 955-958 960 967 970-980 987-1007 1012-1013 1021 1026-1029 1032-1033 1038-1041 1050-1051 1053-1057 1066-1069 1078-1081 1086-1089 1102-1105 1119-1121 1128 1131-1133 1135 1141-1142 1144 1149 1156-1159 1164-1165 1167-1169 1171 1176 1186-1187 1189-1192 1197 1203-1206 1211-1218 1223-1226 1231-1236 1239-1242 1245 1263-1266 1271-1274 1279-1281 1304-1306 1309-1311 1313-1314 1316-1320 1324 1329 1334 1336 1341-1342 1345-1348 1352-1354 1356-1358 1360-1361 1374-1379 1381-1383 1388-1391 1400-1404 1407 1412-1415 1420-1423 1448-1451 1455-1463} 1028 0
+  gft_feed_store_count regs_store_feed_cfg in {9 12-13 17 26-28 30 42-45 51 54-56 67-71 89-92 97-100 110-113 117-124 133-136 141-144 149-156 165-172 175 177-180 197-202 205-206 209 214 219 224 226-230 240-241 252-256 274-281 290 292-301 303 306-309 314-321 326-329 339 342-357 363-369 382-383 387 390-392 394 396-398 400 412-415 424-426 437-441 459-462 467-470 479-482 487-494 511-514 519-522 527-534 543-546 551-554 567-570 574 597-598 622 624 644-647 652-654 664-667 672-675 680-683 688-695 704-707 712-718 731 736-739 752-753 757 766-768 770 781-785 794-796 801 807-808 810-811 829-832 837-841 849-852 857-858 860 862-864 870 873-880 885-892 898-900 905-910 912-916 921-924 939-941 945-946 949 951 954 959 964 966 968-969 981 986 1014-1020 1022-1025 1030-1031 1034-1037 1042-1049 1052 1058-1065 1070-1077 1082-1085 1090-1101 1106-1109 1122-1127 1129-1130 1134 1136-1140 1151-1155 1166 1177-1181 1199-1202 1207-1210 1219-1222 1227-1230 1237-1238 1243-1244 1246-1250 1267-1270 1275-1278 1282 1287-1290 1307-1308 1312 1315 1321-1323 1325 1337-1340 1349-1351 1362-1366 1384-1387 1392-1399 1405-1406 1408-1411 1416-1419 1424-1431 1436-1439 1441-1447 1452-1454 1470-1475} 1088 0
+  gft_feed_store_count regs_store_feed_cfg in {137-140 145-148 181-184 322-325 334-337 507-510 515-518 539-542 547-550 696-703 724-730 732-735 859 861 1251-1262 1283-1286 1291-1294 1432-1435 1440 1464-1469 1476-1479} 1142 0
+  gft_feed_store_count release_cells in {0} 1000 0
+  gft_feed_store_count release_cells in {1} 1065 0
+  gft_feed_store_count release_cells in {2} 1146 0
+  gft_feed_store_count release_cells in {3} 1231 0
+  gft_feed_store_count release_cells in {4-5} 1233 0
+  gft_feed_store_count release_cells in {6} 1333 0
+  gft_feed_store_count release_cells in {7} 1410 0
+  gft_feed_store_count release_feed in {0-2} 907 0
+  gft_feed_store_count release_feed in {3-5} 1130 0
+  gft_feed_store_count release_valid in {0} 1162 0
+  gft_feed_store_count release_valid in {1} 1379 0
+  gft_feed_store_count store_decide_alloc out {2-3} 985 0
+  gft_feed_store_count store_decide_alloc out {0-1} 1080 0
+  gft_feed_store_list_bank_0 list_head in {0-8} 447 0
+  gft_feed_store_list_bank_0 list_head_link out {0-5 7-8} 1156 0
+  gft_feed_store_list_bank_0 list_head_link out {6} 1225 0
+  gft_feed_store_list_bank_0 list_second in {1} 1375 0
+  gft_feed_store_list_bank_0 list_second in {0 2-8} 1458 0
+  gft_feed_store_list_bank_0 list_second_link out {0-8} 2132 0
+  gft_feed_store_list_bank_0 walk_cell in {0-8} 623 0
+  gft_feed_store_list_bank_0 walk_link out {0-8} 1570 0
+  gft_feed_store_list_bank_0 write_cell in {7-8} 789 0
+  gft_feed_store_list_bank_0 write_cell in {9 16-17} 797 0
+  gft_feed_store_list_bank_0 write_cell in {54 56-57 59-62} 825 0
+  gft_feed_store_list_bank_0 write_cell in {10-15} 850 0
+  gft_feed_store_list_bank_0 write_cell in {1-6} 874 0
+  gft_feed_store_list_bank_0 write_cell in {25-26 34-35 55 58} 900 0
+  gft_feed_store_list_bank_0 write_cell in {0} 933 0
+  gft_feed_store_list_bank_0 write_cell in {18-24 31 33} 968 0
+  gft_feed_store_list_bank_0 write_cell in {27-30 32 36-44} 1034 0
+  gft_feed_store_list_bank_0 write_cell in {46-47 49 51 53} 1127 0
+  gft_feed_store_list_bank_0 write_cell in {45 48 50 52} 1186 0
+  gft_feed_store_list_bank_0 write_next in {24} 930 0
+  gft_feed_store_list_bank_0 write_next in {18 20 22-23 26} 1028 0
+  gft_feed_store_list_bank_0 write_next in {19 21 25} 1064 0
+  gft_feed_store_list_bank_0 write_next in {0-5 7-8} 1120 0
+  gft_feed_store_list_bank_0 write_next in {6} 1219 0
+  gft_feed_store_list_bank_0 write_next in {47 51} 1647 0
+  gft_feed_store_list_bank_0 write_next in {9-10 12 14} 1670 0
+  gft_feed_store_list_bank_0 write_next in {27-46 48-50 52-53} 1781 0
+  gft_feed_store_list_bank_0 write_next in {11 13 15-17} 1796 0
+  gft_feed_store_list_bank_0 write_next in {54-62} 1844 0
+  gft_feed_store_list_bank_0 write_valid in {2} 915 0
+  gft_feed_store_list_bank_0 write_valid in {0} 1280 0
+  gft_feed_store_list_bank_0 write_valid in {1} 1293 0
+  gft_feed_store_list_bank_0 write_valid in {4-5} 1485 0
+  gft_feed_store_list_bank_0 write_valid in {3} 1546 0
+  gft_feed_store_list_bank_0 write_valid in {6} 1648 0
+  gft_feed_store_list_bank_1 list_head in {0-8} 447 0
+  gft_feed_store_list_bank_1 list_head_link out {0-5 7-8} 1157 0
+  gft_feed_store_list_bank_1 list_head_link out {6} 1244 0
+  gft_feed_store_list_bank_1 list_second in {1} 1375 0
+  gft_feed_store_list_bank_1 list_second in {0 2-8} 1458 0
+  gft_feed_store_list_bank_1 list_second_link out {0-8} 2136 0
+  gft_feed_store_list_bank_1 walk_cell in {0-8} 623 0
+  gft_feed_store_list_bank_1 walk_link out {0-8} 1596 0
+  gft_feed_store_list_bank_1 write_cell in {7-8} 789 0
+  gft_feed_store_list_bank_1 write_cell in {9 16-17} 797 0
+  gft_feed_store_list_bank_1 write_cell in {54 56-57 59-62} 825 0
+  gft_feed_store_list_bank_1 write_cell in {10-15} 850 0
+  gft_feed_store_list_bank_1 write_cell in {1-6} 874 0
+  gft_feed_store_list_bank_1 write_cell in {25-26 34-35 55 58} 900 0
+  gft_feed_store_list_bank_1 write_cell in {0} 933 0
+  gft_feed_store_list_bank_1 write_cell in {18-24 31 33} 968 0
+  gft_feed_store_list_bank_1 write_cell in {27-30 32 36-44} 1034 0
+  gft_feed_store_list_bank_1 write_cell in {46-47 49 51 53} 1127 0
+  gft_feed_store_list_bank_1 write_cell in {45 48 50 52} 1186 0
+  gft_feed_store_list_bank_1 write_next in {24} 930 0
+  gft_feed_store_list_bank_1 write_next in {18 20 22-23 26} 1028 0
+  gft_feed_store_list_bank_1 write_next in {19 21 25} 1064 0
+  gft_feed_store_list_bank_1 write_next in {0-5 7-8} 1120 0
+  gft_feed_store_list_bank_1 write_next in {6} 1219 0
+  gft_feed_store_list_bank_1 write_next in {47 51} 1647 0
+  gft_feed_store_list_bank_1 write_next in {9-10 12 14} 1670 0
+  gft_feed_store_list_bank_1 write_next in {27-46 48-50 52-53} 1781 0
+  gft_feed_store_list_bank_1 write_next in {11 13 15-17} 1796 0
+  gft_feed_store_list_bank_1 write_next in {54-62} 1844 0
+  gft_feed_store_list_bank_1 write_valid in {2} 915 0
+  gft_feed_store_list_bank_1 write_valid in {0} 1280 0
+  gft_feed_store_list_bank_1 write_valid in {1} 1293 0
+  gft_feed_store_list_bank_1 write_valid in {4-5} 1485 0
+  gft_feed_store_list_bank_1 write_valid in {3} 1546 0
+  gft_feed_store_list_bank_1 write_valid in {6} 1648 0
+  gft_feed_store_list_bank_2 list_head in {0-8} 447 0
+  gft_feed_store_list_bank_2 list_head_link out {0-5 7-8} 1153 0
+  gft_feed_store_list_bank_2 list_head_link out {6} 1214 0
+  gft_feed_store_list_bank_2 list_second in {1} 1375 0
+  gft_feed_store_list_bank_2 list_second in {0 2-8} 1458 0
+  gft_feed_store_list_bank_2 list_second_link out {0-8} 2132 0
+  gft_feed_store_list_bank_2 walk_cell in {0-8} 623 0
+  gft_feed_store_list_bank_2 walk_link out {0-8} 1605 0
+  gft_feed_store_list_bank_2 write_cell in {7-8} 789 0
+  gft_feed_store_list_bank_2 write_cell in {9 16-17} 797 0
+  gft_feed_store_list_bank_2 write_cell in {54 56-57 59-62} 825 0
+  gft_feed_store_list_bank_2 write_cell in {10-15} 850 0
+  gft_feed_store_list_bank_2 write_cell in {1-6} 874 0
+  gft_feed_store_list_bank_2 write_cell in {25-26 34-35 55 58} 900 0
+  gft_feed_store_list_bank_2 write_cell in {0} 933 0
+  gft_feed_store_list_bank_2 write_cell in {18-24 31 33} 968 0
+  gft_feed_store_list_bank_2 write_cell in {27-30 32 36-44} 1034 0
+  gft_feed_store_list_bank_2 write_cell in {46-47 49 51 53} 1127 0
+  gft_feed_store_list_bank_2 write_cell in {45 48 50 52} 1186 0
+  gft_feed_store_list_bank_2 write_next in {24} 930 0
+  gft_feed_store_list_bank_2 write_next in {18 20 22-23 26} 1028 0
+  gft_feed_store_list_bank_2 write_next in {19 21 25} 1064 0
+  gft_feed_store_list_bank_2 write_next in {0-5 7-8} 1120 0
+  gft_feed_store_list_bank_2 write_next in {6} 1219 0
+  gft_feed_store_list_bank_2 write_next in {47 51} 1647 0
+  gft_feed_store_list_bank_2 write_next in {9-10 12 14} 1670 0
+  gft_feed_store_list_bank_2 write_next in {27-46 48-50 52-53} 1781 0
+  gft_feed_store_list_bank_2 write_next in {11 13 15-17} 1796 0
+  gft_feed_store_list_bank_2 write_next in {54-62} 1844 0
+  gft_feed_store_list_bank_2 write_valid in {2} 915 0
+  gft_feed_store_list_bank_2 write_valid in {0} 1280 0
+  gft_feed_store_list_bank_2 write_valid in {1} 1293 0
+  gft_feed_store_list_bank_2 write_valid in {4-5} 1485 0
+  gft_feed_store_list_bank_2 write_valid in {3} 1546 0
+  gft_feed_store_list_bank_2 write_valid in {6} 1648 0
+  gft_feed_store_list_bank_3 list_head in {0-8} 447 0
+  gft_feed_store_list_bank_3 list_head_link out {0-5 7-8} 1178 0
+  gft_feed_store_list_bank_3 list_head_link out {6} 1251 0
+  gft_feed_store_list_bank_3 list_second in {1} 1375 0
+  gft_feed_store_list_bank_3 list_second in {0 2-8} 1458 0
+  gft_feed_store_list_bank_3 list_second_link out {0-8} 2129 0
+  gft_feed_store_list_bank_3 walk_cell in {0-8} 623 0
+  gft_feed_store_list_bank_3 walk_link out {0-8} 1584 0
+  gft_feed_store_list_bank_3 write_cell in {7-8} 789 0
+  gft_feed_store_list_bank_3 write_cell in {9 16-17} 797 0
+  gft_feed_store_list_bank_3 write_cell in {54 56-57 59-62} 825 0
+  gft_feed_store_list_bank_3 write_cell in {10-15} 850 0
+  gft_feed_store_list_bank_3 write_cell in {1-6} 874 0
+  gft_feed_store_list_bank_3 write_cell in {25-26 34-35 55 58} 900 0
+  gft_feed_store_list_bank_3 write_cell in {0} 933 0
+  gft_feed_store_list_bank_3 write_cell in {18-24 31 33} 968 0
+  gft_feed_store_list_bank_3 write_cell in {27-30 32 36-44} 1034 0
+  gft_feed_store_list_bank_3 write_cell in {46-47 49 51 53} 1127 0
+  gft_feed_store_list_bank_3 write_cell in {45 48 50 52} 1186 0
+  gft_feed_store_list_bank_3 write_next in {24} 930 0
+  gft_feed_store_list_bank_3 write_next in {18 20 22-23 26} 1028 0
+  gft_feed_store_list_bank_3 write_next in {19 21 25} 1064 0
+  gft_feed_store_list_bank_3 write_next in {0-5 7-8} 1120 0
+  gft_feed_store_list_bank_3 write_next in {6} 1219 0
+  gft_feed_store_list_bank_3 write_next in {47 51} 1647 0
+  gft_feed_store_list_bank_3 write_next in {9-10 12 14} 1670 0
+  gft_feed_store_list_bank_3 write_next in {27-46 48-50 52-53} 1781 0
+  gft_feed_store_list_bank_3 write_next in {11 13 15-17} 1796 0
+  gft_feed_store_list_bank_3 write_next in {54-62} 1844 0
+  gft_feed_store_list_bank_3 write_valid in {2} 915 0
+  gft_feed_store_list_bank_3 write_valid in {0} 1280 0
+  gft_feed_store_list_bank_3 write_valid in {1} 1293 0
+  gft_feed_store_list_bank_3 write_valid in {4-5} 1485 0
+  gft_feed_store_list_bank_3 write_valid in {3} 1546 0
+  gft_feed_store_list_bank_3 write_valid in {6} 1648 0
+  gft_feed_store_list_control decide_chain in {16 18 28-32} 604 0
+  gft_feed_store_list_control decide_chain in {0-3 10-15 17 19-27} 663 0
+  gft_feed_store_list_control decide_chain in {4-8} 740 0
+  gft_feed_store_list_control decide_chain in {9} 841 0
+  gft_feed_store_list_control head out {0-8} 447 0
+  gft_feed_store_list_control head_link in {18-23 25-26} 1153 0
+  gft_feed_store_list_control head_link in {0-5 7-8} 1156 0
+  gft_feed_store_list_control head_link in {9-14 16-17} 1157 0
+  gft_feed_store_list_control head_link in {27-32 34-35} 1178 0
+  gft_feed_store_list_control head_link in {24} 1214 0
+  gft_feed_store_list_control head_link in {6} 1225 0
+  gft_feed_store_list_control head_link in {15} 1244 0
+  gft_feed_store_list_control head_link in {33} 1251 0
+  gft_feed_store_list_control init_done out {} 660 0
+  gft_feed_store_list_control pop in {0} 1050 0
+  gft_feed_store_list_control pop in {1} 1107 0
+  gft_feed_store_list_control pop_cell out {0-5 7-8} 703 0
+  gft_feed_store_list_control pop_cell out {6} 781 0
+  gft_feed_store_list_control pop_cell out {9-17} 1496 0
+  gft_feed_store_list_control read_free in {10-16 28} 728 0
+  gft_feed_store_list_control read_free in {0-1 17-18} 789 0
+  gft_feed_store_list_control read_free in {2-3 19 23 25-26} 876 0
+  gft_feed_store_list_control read_free in {4-5 7-9 20-22 24 27 32} 937 0
+  gft_feed_store_list_control read_free in {6} 980 0
+  gft_feed_store_list_control second out {1} 1375 0
+  gft_feed_store_list_control second out {0 2-8} 1458 0
+  gft_feed_store_list_control second_link in {27-35} 2129 0
+  gft_feed_store_list_control second_link in {0-8 18-26} 2132 0
+  gft_feed_store_list_control second_link in {9-17} 2136 0
+  gft_feed_store_list_control write_cell out {36 38-39 41-44} 825 0
+  gft_feed_store_list_control write_cell out {7-8 16-17 37 40} 900 0
+  gft_feed_store_list_control write_cell out {0-6 13 15} 968 0
+  gft_feed_store_list_control write_cell out {9-12 14 18-26} 1034 0
+  gft_feed_store_list_control write_cell out {28-29 31 33 35} 1127 0
+  gft_feed_store_list_control write_cell out {27 30 32 34} 1186 0
+  gft_feed_store_list_control write_next out {6} 930 0
+  gft_feed_store_list_control write_next out {0 2 4-5 8} 1028 0
+  gft_feed_store_list_control write_next out {1 3 7} 1064 0
+  gft_feed_store_list_control write_next out {29 33} 1647 0
+  gft_feed_store_list_control write_next out {9-28 30-32 34-35} 1781 0
+  gft_feed_store_list_control write_next out {36-44} 1844 0
+  gft_feed_store_list_control write_valid out {0} 915 0
+  gft_feed_store_list_control write_valid out {2-3} 1485 0
+  gft_feed_store_list_control write_valid out {1} 1546 0
+  gft_feed_store_list_control write_valid out {4} 1648 0
+  gft_feed_store_list_control writer_free in {12 14 16} 849 0
+  gft_feed_store_list_control writer_free in {1-2 11 15 18} 920 0
+  gft_feed_store_list_control writer_free in {34-35} 964 0
+  gft_feed_store_list_control writer_free in {0 3 10 13 17} 976 0
+  gft_feed_store_list_control writer_free in {33 36} 1014 0
+  gft_feed_store_list_control writer_free in {19-27 32} 1098 0
+  gft_feed_store_list_control writer_free in {52-60} 1183 0
+  gft_feed_store_list_control writer_free in {65} 1246 0
+  gft_feed_store_list_control writer_free in {44-46 48-51} 1675 0
+  gft_feed_store_list_control writer_free in {43 47} 1746 0
+  gft_feed_store_ram descriptor_read in {} 1708 0
+  gft_feed_store_ram descriptor_read_cell in {7-8} 1927 0
+  gft_feed_store_ram descriptor_read_cell in {0-6} 2055 0
+  gft_feed_store_ram descriptor_read_length out {0-2} 1229 0
+  gft_feed_store_ram descriptor_read_length out {3-4} 1303 0
+  gft_feed_store_ram descriptor_read_length out {5-7} 1383 0
+  gft_feed_store_ram descriptor_read_length out {8-9} 1469 0
+  gft_feed_store_ram descriptor_read_length out {10} 1579 0
+  gft_feed_store_ram descriptor_write in {1} 1671 0
+  gft_feed_store_ram descriptor_write in {0} 1736 0
+  gft_feed_store_ram descriptor_write_cell in {0-8} 1479 0
+  gft_feed_store_ram descriptor_write_cell in {9-15} 1549 0
+  gft_feed_store_ram descriptor_write_cell in {16-17} 1602 0
+  gft_feed_store_ram descriptor_write_length in {0-10} 1468 0
+  gft_feed_store_ram descriptor_write_length in {11-15 18} 1491 0
+  gft_feed_store_ram descriptor_write_length in {16-17 19-21} 1563 0
+  gft_feed_store_ram read_data out {0-255} 1793 0
+  gft_feed_store_ram reader_addr in {0-1} 932 0
+  gft_feed_store_ram reader_addr in {2-7} 1101 0
+  gft_feed_store_ram reader_addr in {8-10} 1243 0
+  gft_feed_store_ram reader_grant out {} 1366 0
+  gft_feed_store_ram reader_request in {} 644 0
+  gft_feed_store_ram writer_addr in {2-7} 1236 0
+  gft_feed_store_ram writer_addr in {11-12} 1294 0
+  gft_feed_store_ram writer_addr in {0-1 8} 1328 0
+  gft_feed_store_ram writer_addr in {13-18} 1379 0
+  gft_feed_store_ram writer_addr in {9-10} 1388 0
+  gft_feed_store_ram writer_addr in {19-21} 1535 0
+  gft_feed_store_ram writer_data in {274 295 305 308 310 316 337 342 346 436 466 478 499 510} 1217 0
+  gft_feed_store_ram writer_data in {26 32 43 58 71 115 213-214 243 254} 1251 0
+  gft_feed_store_ram writer_data in {275 309 311 321 374 459 470} 1294 0
+  gft_feed_store_ram writer_data in {2 7 10-11 14-21 24 30 45 49 51-55 60-61 63 65-66 74-75 77-86 88 90-91 94 100 113-114 116-119 123-124 126-127 130 132 135 138 141-150 152 154-155 158 164 173 177-183 186 188-189 191 193-194 202-203 205-212 216 218-219 222 241-242 244-247 252 255} 1329 0
+  gft_feed_store_ram writer_data in {256-261 263-273 276-288 290-294 296-298 300-304 306-307 312-315 317-320 322-326 334-335 341 345 350 356-358 367 370 372 375 402 405 411 433 437-439 449 463 469 473 475 484-485 500 502-503 506} 1370 0
+  gft_feed_store_ram writer_data in {0-1 3-6 8-9 12-13 22-23 25 27-29 31 33-42 44 46-48 50 56-57 59 62 64 67-70 72-73 76 87 89 92-93 95-99 101-112 120-122 125 128-129 131 133-134 136-137 139-140 151 153 156-157 159-163 165-172 174-176 184-185 187 190 192 195-201 204 215 217 220-221 223-240 248-251 253} 1379 0
+  gft_feed_store_ram writer_data in {262 289 299 327-333 336 338-340 343-344 347-349 351-355 359-366 368-369 371 373 376-401 403-404 406-410 412-432 434-435 440-448 450-458 460-462 464-465 467-468 471-472 474 476-477 479-483 486-498 501 504-505 507-509 511} 1411 0
+  gft_feed_store_ram writer_grant out {0} 934 0
+  gft_feed_store_ram writer_grant out {1} 1082 0
+  gft_feed_store_ram writer_request in {0} 497 0
+  gft_feed_store_ram writer_request in {1} 498 0
+  gft_feed_store_ram writer_urgent in {0} 447 0
+  gft_feed_store_ram writer_urgent in {1} 468 0
+  gft_feed_store_ram writer_write in {0} 1459 0
+  gft_feed_store_ram writer_write in {1} 1531 0
+  gft_feed_store_reader descriptor_cell out {7-8} 1927 0
+  gft_feed_store_reader descriptor_cell out {0-6} 2055 0
+  gft_feed_store_reader descriptor_length in {0-2} 1229 0
+  gft_feed_store_reader descriptor_length in {3-4} 1303 0
+  gft_feed_store_reader descriptor_length in {5-7} 1383 0
+  gft_feed_store_reader descriptor_length in {8-9} 1469 0
+  gft_feed_store_reader descriptor_length in {10} 1579 0
+  gft_feed_store_reader descriptor_read out {} 1708 0
+  gft_feed_store_reader init_done in {} 660 0
+  gft_feed_store_reader out_store_drop in {} 379 0
+  gft_feed_store_reader out_store_read in {31} 794 0
+  gft_feed_store_reader out_store_read in {19-27} 962 0
+  gft_feed_store_reader out_store_read in {0-18 30} 1343 0
+  gft_feed_store_reader out_store_read in {28-29} 1384 0
+  gft_feed_store_reader out_store_ready in {} 760 0
+  gft_feed_store_reader ram_addr out {0-1} 932 0
+  gft_feed_store_reader ram_addr out {2-7} 1101 0
+  gft_feed_store_reader ram_addr out {8-10} 1243 0
+  gft_feed_store_reader ram_data in {0-255} 1793 0
+  gft_feed_store_reader ram_grant in {} 1366 0
+  gft_feed_store_reader ram_request out {} 644 0
+  gft_feed_store_reader read_free out {10-16 28-30} 728 0
+  gft_feed_store_reader read_free out {0-1 17-18} 789 0
+  gft_feed_store_reader read_free out {2-3 19 23 25-26} 876 0
+  gft_feed_store_reader read_free out {4-5 7-9 20-22 24 27 32} 937 0
+  gft_feed_store_reader read_free out {6} 980 0
+  gft_feed_store_reader store_out_read_ready out {} 1380 0
+  gft_feed_store_reader store_out_valid out {} 876 0
+  gft_feed_store_reader store_out_word out {8-10 24-26 43-45 49-54 56-62} 1148 0
+  gft_feed_store_reader store_out_word out {0 11-16 27-31 35-38 40-42 46 48 55 63 68} 1214 0
+  gft_feed_store_reader store_out_word out {1 17 32-34 39 47} 1278 0
+  gft_feed_store_reader store_out_word out {2-5 18-21 69} 1343 0
+  gft_feed_store_reader store_out_word out {6-7 22-23 65-67} 1456 0
+  gft_feed_store_reader walk_cell out {0-8} 623 0
+  gft_feed_store_reader walk_link in {0-8} 1570 0
+  gft_feed_store_reader walk_link in {27-35} 1584 0
+  gft_feed_store_reader walk_link in {9-17} 1596 0
+  gft_feed_store_reader walk_link in {18-26} 1605 0
+  gft_feed_store_writer_a descriptor_cell out {0-8} 1479 0
+  gft_feed_store_writer_a descriptor_length out {0-10} 1468 0
+  gft_feed_store_writer_a descriptor_write out {} 1736 0
+  gft_feed_store_writer_a grant_cells in {0 2} 560 0
+  gft_feed_store_writer_a grant_cells in {1 3} 617 0
+  gft_feed_store_writer_a grant_feed in {0-2} 560 0
+  gft_feed_store_writer_a grant_push in {} 1542 0
+  gft_feed_store_writer_a grant_room out {} 724 0
+  gft_feed_store_writer_a link_cell out {7-8} 789 0
+  gft_feed_store_writer_a link_cell out {1-6} 874 0
+  gft_feed_store_writer_a link_cell out {0} 933 0
+  gft_feed_store_writer_a link_next out {0-5 7-8} 1120 0
+  gft_feed_store_writer_a link_next out {6} 1219 0
+  gft_feed_store_writer_a link_valid out {} 1280 0
+  gft_feed_store_writer_a parse_store_valid in {} 510 0
+  gft_feed_store_writer_a parse_store_word in {69} 531 0
+  gft_feed_store_writer_a parse_store_word in {65 67-68} 878 0
+  gft_feed_store_writer_a parse_store_word in {66} 912 0
+  gft_feed_store_writer_a parse_store_word in {0-64} 1279 0
+  gft_feed_store_writer_a pop out {} 1050 0
+  gft_feed_store_writer_a pop_cell in {0-5 7-8} 703 0
+  gft_feed_store_writer_a pop_cell in {6} 781 0
+  gft_feed_store_writer_a ram_addr out {2-7} 1236 0
+  gft_feed_store_writer_a ram_addr out {0-1 8} 1328 0
+  gft_feed_store_writer_a ram_addr out {9-10} 1388 0
+  gft_feed_store_writer_a ram_data out {26 32 43 58 71 115 213-214 243 254} 1251 0
+  gft_feed_store_writer_a ram_data out {2 7 10-11 14-21 24 30 45 49 51-55 60-61 63 65-66 74-75 77-86 88 90-91 94 100 113-114 116-119 123-124 126-127 130 132 135 138 141-150 152 154-155 158 164 173 177-183 186 188-189 191 193-194 202-203 205-212 216 218-219 222 241-242 244-247 252 255} 1329 0
+  gft_feed_store_writer_a ram_data out {0-1 3-6 8-9 12-13 22-23 25 27-29 31 33-42 44 46-48 50 56-57 59 62 64 67-70 72-73 76 87 89 92-93 95-99 101-112 120-122 125 128-129 131 133-134 136-137 139-140 151 153 156-157 159-163 165-172 174-176 184-185 187 190 192 195-201 204 215 217 220-221 223-240 248-251 253} 1379 0
+  gft_feed_store_writer_a ram_grant in {} 934 0
+  gft_feed_store_writer_a ram_request out {} 497 0
+  gft_feed_store_writer_a ram_urgent out {} 447 0
+  gft_feed_store_writer_a ram_write out {} 1459 0
+  gft_feed_store_writer_a release_cells out {0} 1000 0
+  gft_feed_store_writer_a release_cells out {1} 1065 0
+  gft_feed_store_writer_a release_cells out {2} 1146 0
+  gft_feed_store_writer_a release_cells out {3} 1231 0
+  gft_feed_store_writer_a release_feed out {0-2} 907 0
+  gft_feed_store_writer_a release_valid out {} 1162 0
+  gft_feed_store_writer_a store_decide_stored out {24} 755 0
+  gft_feed_store_writer_a store_decide_stored out {0-22} 1154 0
+  gft_feed_store_writer_a writer_free out {12 14 16} 849 0
+  gft_feed_store_writer_a writer_free out {1-2 11 15 18} 920 0
+  gft_feed_store_writer_a writer_free out {0 3 10 13 17} 976 0
+  gft_feed_store_writer_a writer_free out {19-27 32} 1098 0
+  gft_feed_store_writer_b descriptor_cell out {0-6} 1549 0
+  gft_feed_store_writer_b descriptor_cell out {7-8} 1602 0
+  gft_feed_store_writer_b descriptor_length out {0-4 7} 1491 0
+  gft_feed_store_writer_b descriptor_length out {5-6 8-10} 1563 0
+  gft_feed_store_writer_b descriptor_write out {} 1671 0
+  gft_feed_store_writer_b grant_cells in {0 2} 560 0
+  gft_feed_store_writer_b grant_cells in {1 3} 617 0
+  gft_feed_store_writer_b grant_feed in {0-2} 560 0
+  gft_feed_store_writer_b grant_push in {} 1542 0
+  gft_feed_store_writer_b grant_room out {} 722 0
+  gft_feed_store_writer_b link_cell out {0 7-8} 797 0
+  gft_feed_store_writer_b link_cell out {1-6} 850 0
+  gft_feed_store_writer_b link_next out {0-1 3 5} 1670 0
+  gft_feed_store_writer_b link_next out {2 4 6-8} 1796 0
+  gft_feed_store_writer_b link_valid out {} 1293 0
+  gft_feed_store_writer_b parse_store_valid in {} 484 0
+  gft_feed_store_writer_b parse_store_word in {69} 501 0
+  gft_feed_store_writer_b parse_store_word in {66 68} 871 0
+  gft_feed_store_writer_b parse_store_word in {65 67} 910 0
+  gft_feed_store_writer_b parse_store_word in {0-64} 1295 0
+  gft_feed_store_writer_b pop out {} 1107 0
+  gft_feed_store_writer_b pop_cell in {0-8} 1496 0
+  gft_feed_store_writer_b ram_addr out {0-1} 1294 0
+  gft_feed_store_writer_b ram_addr out {2-7} 1379 0
+  gft_feed_store_writer_b ram_addr out {8-10} 1535 0
+  gft_feed_store_writer_b ram_data out {18 39 49 52 54 60 81 86 90 180 210 222 243 254} 1217 0
+  gft_feed_store_writer_b ram_data out {19 53 55 65 118 203 214} 1294 0
+  gft_feed_store_writer_b ram_data out {0-5 7-17 20-32 34-38 40-42 44-48 50-51 56-59 61-64 66-70 78-79 85 89 94 100-102 111 114 116 119 146 149 155 177 181-183 193 207 213 217 219 228-229 244 246-247 250} 1370 0
+  gft_feed_store_writer_b ram_data out {6 33 43 71-77 80 82-84 87-88 91-93 95-99 103-110 112-113 115 117 120-145 147-148 150-154 156-176 178-179 184-192 194-202 204-206 208-209 211-212 215-216 218 220-221 223-227 230-242 245 248-249 251-253 255} 1411 0
+  gft_feed_store_writer_b ram_grant in {} 1082 0
+  gft_feed_store_writer_b ram_request out {} 498 0
+  gft_feed_store_writer_b ram_urgent out {} 468 0
+  gft_feed_store_writer_b ram_write out {} 1531 0
+  gft_feed_store_writer_b release_cells out {0-1} 1233 0
+  gft_feed_store_writer_b release_cells out {2} 1333 0
+  gft_feed_store_writer_b release_cells out {3} 1410 0
+  gft_feed_store_writer_b release_feed out {0-2} 1130 0
+  gft_feed_store_writer_b release_valid out {} 1379 0
+  gft_feed_store_writer_b store_decide_stored out {24} 717 0
+  gft_feed_store_writer_b store_decide_stored out {0-22} 1179 0
+  gft_feed_store_writer_b writer_free out {1-2} 964 0
+  gft_feed_store_writer_b writer_free out {0 3} 1014 0
+  gft_feed_store_writer_b writer_free out {19-27} 1183 0
+  gft_feed_store_writer_b writer_free out {32} 1246 0
+  gft_feed_store_writer_b writer_free out {11-13 15-18} 1675 0
+  gft_feed_store_writer_b writer_free out {10 14} 1746 0
   gft_feed_tx_a gbx_tx_request in {} 512 20
-  gft_feed_tx_a host_tx_valid in {} 955 0
-  gft_feed_tx_a host_tx_word in {0-72} 1649 0
-  gft_feed_tx_a pcsrx_tx_link in {0} 639 0
-  gft_feed_tx_a pcsrx_tx_link in {1} 735 0
-  gft_feed_tx_a pcsrx_tx_link in {3} 1098 0
-  gft_feed_tx_a pcsrx_tx_link in {2 4} 1199 0
-  gft_feed_tx_a request_tx_valid in {} 984 0
-  gft_feed_tx_a request_tx_word in {66} 1525 0
-  gft_feed_tx_a request_tx_word in {67-69} 1630 0
-  gft_feed_tx_a request_tx_word in {0-8 13-25 27 30 33-39 44-45 47-48 50-53 55-57 60 62 70-72} 1727 0
-  gft_feed_tx_a request_tx_word in {9-12 26 28-29 31-32 40-43 46 49 54 58-59 61 63} 1785 0
-  gft_feed_tx_a store_tx_init_done in {} 593 0
+  gft_feed_tx_a host_tx_valid in {} 963 0
+  gft_feed_tx_a host_tx_word in {0-72} 1679 0
+  gft_feed_tx_a pcsrx_tx_link in {0-1} 678 0
+  gft_feed_tx_a pcsrx_tx_link in {2} 1034 0
+  gft_feed_tx_a pcsrx_tx_link in {3-4} 1193 0
+  gft_feed_tx_a request_tx_valid in {} 988 0
+  gft_feed_tx_a request_tx_word in {66} 1509 0
+  gft_feed_tx_a request_tx_word in {67-72} 1630 0
+  gft_feed_tx_a request_tx_word in {1-14 16-28 30-31 33 35-55 59 61-62} 1729 0
+  gft_feed_tx_a request_tx_word in {0 15 29 32 34 56-58 60 63} 1786 0
+  gft_feed_tx_a store_tx_init_done in {} 660 0
   gft_feed_tx_a tx_gbx_block out {0-65} 1998 0
-  gft_feed_tx_a tx_host_ready out {} 1375 0
+  gft_feed_tx_a tx_host_ready out {} 1353 0
   gft_feed_tx_a tx_regs_events out {0-2} 1126 0
-  gft_feed_tx_a tx_request_ready out {} 1290 0
+  gft_feed_tx_a tx_request_ready out {} 1340 0
   gft_feed_tx_b gbx_tx_request in {} 512 20
-  gft_feed_tx_b host_tx_valid in {} 955 0
-  gft_feed_tx_b host_tx_word in {68 71} 1649 0
-  gft_feed_tx_b host_tx_word in {0-67 69-70 72} 1698 0
-  gft_feed_tx_b pcsrx_tx_link in {0-1} 661 0
-  gft_feed_tx_b pcsrx_tx_link in {2 4} 1136 0
-  gft_feed_tx_b pcsrx_tx_link in {3} 1274 0
-  gft_feed_tx_b request_tx_valid in {} 984 0
-  gft_feed_tx_b request_tx_word in {66-69} 1630 0
-  gft_feed_tx_b request_tx_word in {0-8 13-25 27 30 35 38-39 44-45 47 51-53 55-57 60 62 70-72} 1727 0
-  gft_feed_tx_b request_tx_word in {9-12 26 28-29 31-34 36-37 40-43 46 48-50 54 58-59 61 63} 1785 0
-  gft_feed_tx_b store_tx_init_done in {} 593 0
+  gft_feed_tx_b host_tx_valid in {} 963 0
+  gft_feed_tx_b host_tx_word in {2 4-18 20-29 31-72} 1679 0
+  gft_feed_tx_b host_tx_word in {0-1 3 19 30} 1721 0
+  gft_feed_tx_b pcsrx_tx_link in {0} 619 0
+  gft_feed_tx_b pcsrx_tx_link in {1} 714 0
+  gft_feed_tx_b pcsrx_tx_link in {2-4} 1157 0
+  gft_feed_tx_b request_tx_valid in {} 988 0
+  gft_feed_tx_b request_tx_word in {66-72} 1630 0
+  gft_feed_tx_b request_tx_word in {1-8 12-14 16-24 28 35 38-39 46 48-53 55 62} 1729 0
+  gft_feed_tx_b request_tx_word in {0 9-11 15 25-27 29-34 36-37 40-45 47 54 56-61 63} 1786 0
+  gft_feed_tx_b store_tx_init_done in {} 660 0
   gft_feed_tx_b tx_gbx_block out {0-65} 1998 0
-  gft_feed_tx_b tx_host_ready out {} 1386 0
+  gft_feed_tx_b tx_host_ready out {} 1374 0
   gft_feed_tx_b tx_regs_events out {0-2} 1126 0
-  gft_feed_tx_b tx_request_ready out {} 1278 0
+  gft_feed_tx_b tx_request_ready out {} 1322 0
   gft_mac_rx_a macrx_regs_events out {25-29} 1428 0
-  gft_mac_rx_a macrx_tcprx_beat out {36-51 68-75 77} 601 0
-  gft_mac_rx_a macrx_tcprx_beat out {12-17 28-31 60-64} 669 0
-  gft_mac_rx_a macrx_tcprx_beat out {4 18-19 24 32-35 52 65-67 76} 733 0
-  gft_mac_rx_a macrx_tcprx_beat out {5-9 20-23 25 53-57} 789 0
-  gft_mac_rx_a macrx_tcprx_beat out {10-11 26-27 58-59} 871 0
-  gft_mac_rx_a macrx_tcprx_beat out {0-3} 1082 0
-  gft_mac_rx_a macrx_tcprx_valid out {} 609 0
-  gft_mac_rx_a pcsrx_macrx_valid in {} 834 0
-  gft_mac_rx_a pcsrx_macrx_xgmii in {0-2 4-5} 804 0
-  gft_mac_rx_a pcsrx_macrx_xgmii in {3 6-7 34-39 64 68} 866 0
-  gft_mac_rx_a pcsrx_macrx_xgmii in {32-33} 907 0
-  gft_mac_rx_a pcsrx_macrx_xgmii in {16-19 24 28-30 40-43 60-63 65-67 69-71} 991 0
-  gft_mac_rx_a pcsrx_macrx_xgmii in {8-15 20-23 25-26 31 44-59} 1050 0
-  gft_mac_rx_a pcsrx_macrx_xgmii in {27} 1101 0
+  gft_mac_rx_a macrx_tcprx_beat out {36-51 77} 557 0
+  gft_mac_rx_a macrx_tcprx_beat out {12-13 15 29-32 60-64 66 68-75} 637 0
+  gft_mac_rx_a macrx_tcprx_beat out {14 16-18 28 33-35 65 76} 693 0
+  gft_mac_rx_a macrx_tcprx_beat out {4-6 19-21 52-54 67} 755 0
+  gft_mac_rx_a macrx_tcprx_beat out {7-9 11 22-25 55-57} 820 0
+  gft_mac_rx_a macrx_tcprx_beat out {10 26-27 58-59} 897 0
+  gft_mac_rx_a macrx_tcprx_beat out {0-3} 1085 0
+  gft_mac_rx_a macrx_tcprx_valid out {} 654 0
+  gft_mac_rx_a pcsrx_macrx_valid in {} 867 0
+  gft_mac_rx_a pcsrx_macrx_xgmii in {0-7 32-39 64} 857 0
+  gft_mac_rx_a pcsrx_macrx_xgmii in {68} 904 0
+  gft_mac_rx_a pcsrx_macrx_xgmii in {8-17 19 24-30 40-41 43-47 51 53 55-56 59-61 65-67 69-71} 1025 0
+  gft_mac_rx_a pcsrx_macrx_xgmii in {18 20-23 31 42 48-50 52 54 57-58 62-63} 1078 0
   gft_mac_rx_b macrx_regs_events out {25-29} 1428 0
-  gft_mac_rx_b macrx_tcprx_beat out {37 40-42 44-51 74-75 77} 600 0
-  gft_mac_rx_b macrx_tcprx_beat out {14 16 29-32 36 38-39 43 68-73 76} 661 0
-  gft_mac_rx_b macrx_tcprx_beat out {4 12-13 15 17-19 28 33-35 60-65 67} 720 0
-  gft_mac_rx_b macrx_tcprx_beat out {5-6 20-21 24 52-53 66} 785 0
-  gft_mac_rx_b macrx_tcprx_beat out {7-11 22-23 25-27 54-57} 847 0
-  gft_mac_rx_b macrx_tcprx_beat out {58-59} 886 0
-  gft_mac_rx_b macrx_tcprx_beat out {0-3} 1087 0
-  gft_mac_rx_b macrx_tcprx_valid out {} 621 0
-  gft_mac_rx_b pcsrx_macrx_valid in {} 830 0
-  gft_mac_rx_b pcsrx_macrx_xgmii in {0-2 4-6 34-35 39 64} 819 0
-  gft_mac_rx_b pcsrx_macrx_xgmii in {3 7 32-33 36-38 68} 876 0
-  gft_mac_rx_b pcsrx_macrx_xgmii in {16-19 24-28 44-47 60-63 65-66 69-71} 1002 0
-  gft_mac_rx_b pcsrx_macrx_xgmii in {8-15 20-23 29-31 40-43 48-59 67} 1062 0
+  gft_mac_rx_b macrx_tcprx_beat out {36-51 77} 547 0
+  gft_mac_rx_b macrx_tcprx_beat out {29 60 68-75} 612 0
+  gft_mac_rx_b macrx_tcprx_beat out {4-5 12-17 19-21 28 30-33 52-53 61-65 76} 687 0
+  gft_mac_rx_b macrx_tcprx_beat out {6 18 34-35 66-67} 735 0
+  gft_mac_rx_b macrx_tcprx_beat out {7-9 11 22-26 54-58} 817 0
+  gft_mac_rx_b macrx_tcprx_beat out {10 27 59} 883 0
+  gft_mac_rx_b macrx_tcprx_beat out {0-3} 1085 0
+  gft_mac_rx_b macrx_tcprx_valid out {} 623 0
+  gft_mac_rx_b pcsrx_macrx_valid in {} 889 0
+  gft_mac_rx_b pcsrx_macrx_xgmii in {0-7 32 35-39 64} 850 0
+  gft_mac_rx_b pcsrx_macrx_xgmii in {33-34 68} 895 0
+  gft_mac_rx_b pcsrx_macrx_xgmii in {8-11 13 24-26 28 30 40 43-47 51 53 55 59 61 65-67 69-71} 1020 0
+  gft_mac_rx_b pcsrx_macrx_xgmii in {12 14-23 27 29 31 41-42 48-50 52 54 56-58 60 62-63} 1075 0
   gft_pcs_rx_a cfg_speed_25g in {} 512 20
   gft_pcs_rx_a gbx_pcsrx_block in {0-65} 512 20
   gft_pcs_rx_a gbx_pcsrx_valid in {} 512 20
-  gft_pcs_rx_a pcsrx_all_link out {0} 639 0
-  gft_pcs_rx_a pcsrx_all_link out {1} 735 0
-  gft_pcs_rx_a pcsrx_all_link out {3} 1098 0
-  gft_pcs_rx_a pcsrx_all_link out {2 4} 1199 0
+  gft_pcs_rx_a pcsrx_all_link out {0-1} 678 0
+  gft_pcs_rx_a pcsrx_all_link out {2} 1034 0
+  gft_pcs_rx_a pcsrx_all_link out {3-4} 1193 0
   gft_pcs_rx_a pcsrx_gbx_slip out {} 1998 0
-  gft_pcs_rx_a pcsrx_macrx_valid out {} 834 0
-  gft_pcs_rx_a pcsrx_macrx_xgmii out {0-2 4-5} 804 0
-  gft_pcs_rx_a pcsrx_macrx_xgmii out {3 6-7 34-39 64 68} 866 0
-  gft_pcs_rx_a pcsrx_macrx_xgmii out {32-33} 907 0
-  gft_pcs_rx_a pcsrx_macrx_xgmii out {16-19 24 28-30 40-43 60-63 65-67 69-71} 991 0
-  gft_pcs_rx_a pcsrx_macrx_xgmii out {8-15 20-23 25-26 31 44-59} 1050 0
-  gft_pcs_rx_a pcsrx_macrx_xgmii out {27} 1101 0
+  gft_pcs_rx_a pcsrx_macrx_valid out {} 867 0
+  gft_pcs_rx_a pcsrx_macrx_xgmii out {0-7 32-39 64} 857 0
+  gft_pcs_rx_a pcsrx_macrx_xgmii out {68} 904 0
+  gft_pcs_rx_a pcsrx_macrx_xgmii out {8-17 19 24-30 40-41 43-47 51 53 55-56 59-61 65-67 69-71} 1025 0
+  gft_pcs_rx_a pcsrx_macrx_xgmii out {18 20-23 31 42 48-50 52 54 57-58 62-63} 1078 0
   gft_pcs_rx_a pcsrx_regs_events out {30-31 33-34} 1428 0
   gft_pcs_rx_b cfg_speed_25g in {} 512 20
   gft_pcs_rx_b gbx_pcsrx_block in {0-65} 512 20
   gft_pcs_rx_b gbx_pcsrx_valid in {} 512 20
-  gft_pcs_rx_b pcsrx_all_link out {0-1} 661 0
-  gft_pcs_rx_b pcsrx_all_link out {2 4} 1136 0
-  gft_pcs_rx_b pcsrx_all_link out {3} 1274 0
+  gft_pcs_rx_b pcsrx_all_link out {0} 619 0
+  gft_pcs_rx_b pcsrx_all_link out {1} 714 0
+  gft_pcs_rx_b pcsrx_all_link out {2-4} 1157 0
   gft_pcs_rx_b pcsrx_gbx_slip out {} 1998 0
-  gft_pcs_rx_b pcsrx_macrx_valid out {} 830 0
-  gft_pcs_rx_b pcsrx_macrx_xgmii out {0-2 4-6 34-35 39 64} 819 0
-  gft_pcs_rx_b pcsrx_macrx_xgmii out {3 7 32-33 36-38 68} 876 0
-  gft_pcs_rx_b pcsrx_macrx_xgmii out {16-19 24-28 44-47 60-63 65-66 69-71} 1002 0
-  gft_pcs_rx_b pcsrx_macrx_xgmii out {8-15 20-23 29-31 40-43 48-59 67} 1062 0
+  gft_pcs_rx_b pcsrx_macrx_valid out {} 889 0
+  gft_pcs_rx_b pcsrx_macrx_xgmii out {0-7 32 35-39 64} 850 0
+  gft_pcs_rx_b pcsrx_macrx_xgmii out {33-34 68} 895 0
+  gft_pcs_rx_b pcsrx_macrx_xgmii out {8-11 13 24-26 28 30 40 43-47 51 53 55 59 61 65-67 69-71} 1020 0
+  gft_pcs_rx_b pcsrx_macrx_xgmii out {12 14-23 27 29 31 41-42 48-50 52 54 56-58 60 62-63} 1075 0
   gft_pcs_rx_b pcsrx_regs_events out {30-31 33-34} 1428 0
 }
