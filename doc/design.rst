@@ -631,8 +631,15 @@ starting point for layout.
      - Worst setup slack
      - Failing endpoints
      - Cells
-   * - ``make synth``, this design, with 50 ps of setup uncertainty in
-       ``syn/gft_toe.sdc`` and a yielded host frame keeping its wait age
+   * - ``make synth``, this design (the pool in two parts, the fetch's
+       read request from its registers, the first header word from the
+       header register)
+     - +339.4 ps
+     - 0
+     - 291,224
+   * - ``make synth``, the design before those three changes, with 50 ps of
+       setup uncertainty in ``syn/gft_toe.sdc`` and a yielded host frame
+       keeping its wait age
      - +401.5 ps
      - 0
      - 291,456
@@ -698,7 +705,7 @@ into each group of registers in the two speed builds.
 
    * - Path
      - Earlier chains
-     - This design
+     - Current chains, before the pool, fetch and header changes
    * - Strategy port into the window flags (``window_bad_s0`` and its
        commit variants)
      - +412.4 ps
@@ -716,7 +723,8 @@ into each group of registers in the two speed builds.
 
 The window flags of the table have since given way to compares in the
 decision cycle. The next table gives the worst path into each register of
-the decision stage in the first three ``make synth`` runs of the first table.
+the decision stage in the second to fourth ``make synth`` runs of the first
+table; the first run was not read this way.
 The speed goal restructures the whole arm logic on every run, so a path
 moves by some tens of picoseconds either way with no change of its own.
 
@@ -727,7 +735,7 @@ moves by some tens of picoseconds either way with no change of its own.
    * - Path from the strategy port
      - Before the release change
      - With the release change
-     - This design
+     - With the host wait age kept
    * - Registered window room (``window_room_s0``)
      - +734.9 ps
      - +704.2 ps
@@ -754,7 +762,7 @@ moves by some tens of picoseconds either way with no change of its own.
      - +790.9 ps
 
 The worst paths of ``make synth`` run from the late word port into the
-compensation register (+401.5 ps in this design), and its log
+compensation register (+339.4 ps in this design), and its log
 gives the worst path into each of the groups above. The latest path by the
 layout estimate is the last transmit stage, from the frame builder's current
 frame through the merge, CRC and FCS, MAC and PCS into the output register.

@@ -48,17 +48,19 @@ Targets and checks not met or not run
        25 to 30 it did not finish its last step within the 30-minute limit of
        the pool tasks and failed, and passed when run again at a load of
        about 20.
-   * - Layout of the header unit (``gft_tx_header``)
-     - ``make pnr`` fails the header unit on setup at the slow corner by
-       53.2 ps and on hold at the fast corner by 2.3 ps. The setup path runs
-       from the frame control's build command (``build_header_cmd``) straight
-       to the first header word for the block unit (``header_build_first``),
-       which the port budgets give 619 ps. The unit's core is used to 4% so
-       that its edge holds its pins, and the path crosses it in a chain of
-       buffers. The hold path runs from a configuration input to a register.
-       This is the second layout, with the tree held to 15 ps of skew and a
-       placement density of 0.70; the first, with neither, missed setup by
-       141.3 ps and met hold.
+   * - Layouts of three units under the current port budgets
+     - ``make pnr`` fails. Against the budgets generated from this design
+       (with the pool in two parts, the fetch's read request from its
+       registers and the first header word from the header register), the
+       receive TCP unit (``gft_tcp_rx``) misses setup at the slow corner by
+       107.8 ps, and the transmit timer (``gft_tcp_tx_timer``) and the pool's
+       session lists (``gft_tx_pool_lists``) miss hold at the fast corner by
+       3.6 ps and 2.5 ps. Against the budgets generated before the header
+       change the same three met every check (+83.1 ps setup; +3.7 ps and
+       +10.9 ps hold at the fast corner), so the regenerated budgets moved
+       their ports. The failing paths were not read, and no layout was run
+       after these results. The other 21 engine units and all 26 feed units
+       met every check.
    * - Timing of the assembled engine
      - ``make pnr`` lays out the units one by one, each against port budgets
        that come from timing the synthesized engine with an ideal clock, no
@@ -109,9 +111,9 @@ Features not built and weaknesses
        build for balanced area and speed, which spends all slack that the
        synthesis tool's layout estimate leaves, misses it in the same reports
        by 230 to 260 ps on several hundred endpoints (Goldfield-TOE design, Timing).
-       The layouts of ``make pnr`` synthesize each unit alone, and all of
-       them but the pool and the header unit meet the clock after routing. The
-       whole-engine builds have no layout.
+       The layouts of ``make pnr`` synthesize each unit alone; in the last
+       run all but the receive TCP unit met setup after routing (README,
+       Layout). The whole-engine builds have no layout.
    * - Arms behind a committed order in the fault runs
      - The random fault runs arm only after the committed order ahead has
        ended, because the testbench cannot tell a retransmission's start

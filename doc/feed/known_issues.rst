@@ -49,10 +49,16 @@ Targets and checks not met or not run
        19 cycles, so two designs of the decision path missed the target.
        Meeting it needs about four cycles out of the parser and output unit
        as well, which has not been done.
-   * - Place and route, equivalence, gate-level test of the feed handler
-     - Not run. make pnr and make gate cover the engine only.
-       make synth-feed synthesizes and times the whole feed handler at
-       the slow corner.
+   * - Timing of the assembled feed handler
+     - make pnr lays out the feed handler's units one by one, each against
+       port budgets that come from timing the synthesized feed handler with an
+       ideal clock, no wire delay and a fixed 100 ps for each net between
+       units. The feed handler is not assembled from the routed units, so a
+       path between units, such as the output unit's path from the decision
+       unit's flush to the store's ready, is checked only as the sum of its
+       shares in the unit layouts. The reset distribution from the
+       synchronizer to the units is not laid out either; each unit times its
+       reset release against half the period.
    * - Random initial state at the feed top level
      - The feed top-level tests run from one random initial state (seed 1)
        in make coverage, not three.

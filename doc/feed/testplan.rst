@@ -449,9 +449,10 @@ on the gap timers.
        ``PARSE_FEED_PACKET`` must read 4 on each line, ``OUT_MESSAGE`` 9,
        ``FEED_EXPECTED`` the next sequence number and ``STORE_FREE`` 512. It
        passed on the RTL (the list pointed at ``rtl/gft_feed_sim.f``) and on
-       the 216,801-cell netlist of make synth-feed, where every one of those
-       outputs was unknown before reset, in 1,020 cycles and under
-       3 minutes.
+       an earlier netlist of make synth-feed, where every one of those
+       outputs was unknown before reset, in 1,020 cycles. In the last run of
+       make gate-feed, on the 214,939-cell netlist of make synth of this
+       design, it passed in 1,020 cycles and 268 s.
 
 The four stress modules share their end checks. The walk above runs on every
 feed. A jump of a host command is taken only where the stream leaves its own

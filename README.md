@@ -114,7 +114,9 @@ the simulator; each figure is printed by its test):
 | Throughput, 25G, both lines with the same back-to-back packets for 8 feeds, messages of 12, 17 and 25 bytes and a 12 to 512 mix, `tready` high | every message once and in order, nothing stored or requested beyond the skew | every message once, no refusal, no request, no gap; only standby copies of the other line stored | `make test` (`test_fd02`, `test_targets.test_throughput_25g`) |
 | Skew, 25G, B 10 µs behind A at full load, 1% of packets lost on A alone | every lost packet filled from B, no request | 8 of 8 lost packets filled from B, 0 requests | `make test` (`test_targets.test_skew_25g`) |
 | Random run, 25G, 8 feeds, random loss and FCS errors per line, skew, heartbeats, server answers with other boundaries and lost answers | at least 20,000 packets per line; stream equals the exchange's with gap markers exactly where nothing delivered; store empty at the end | 20,009 and 20,034 packets, 49,869 messages, 108 cancelled packets, 513 requests, 761 answers, no gap marker needed, store empty | `make test` (`test_random.test_random_25g`) |
-| Worst setup slack, whole feed handler, ASAP7 slow corner, 2.56 ns | 0 ps | +780.9 ps, 0 failing endpoints, 216,801 cells, 8 one-port and 14 register-file macros | `make synth-feed` |
+| Worst setup slack, whole feed handler, ASAP7 slow corner, 2.56 ns, 50 ps setup uncertainty | 0 ps | +745.0 ps, 0 failing endpoints, 214,939 cells, 8 one-port and 14 register-file macros | `make synth` (`make synth-feed`) |
+| Units laid out with every net routed, no DRC, no negative slack at either corner, routed netlist equal | every unit | 26 of 26 units meet every check, all 26 equal to their RTL | `make pnr` |
+| Synthesized netlist from unknown state, one top-level test | pass | passed in 1,020 cycles on the 214,939-cell netlist of `make synth`, control outputs known from reset | `make gate-feed` (run by `make pnr`) |
 | Line and branch coverage of `rtl/feed`, checkers excluded | 90% each, and every cover point of the test plan | 98.8% of lines (2,647 of 2,679), 98.8% of branches (873 of 884), assertions on, every folder also from one random initial state, every run passed but the 4 runs of the two latency tests (known issues); 101 of 102 cover points hit (the full-store refusal missed, see known issues) | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 49 rows (30 drawn, 19 at the lines of the decision-unit, output and store mends), every row applied: 49 killed, none waived | `make mutants` |
 | Store cells never lost or duplicated, 8 cells | proof | bounded at 15 to 16 cycles, the reader's properties at 18, 5 of 5 feed_store tasks pass (see known issues) | `make formal` |
@@ -155,9 +157,9 @@ make lint test elab coverage formal mutants
 
 It covers both blocks. `.ci/run` installs what the build needs, with the
 Python packages in a virtual environment in the build folder, and runs it.
-`make synth` (the engine), `make synth-feed` (the feed handler), `make model`
-and `make pnr` (layout of each engine unit, equivalence of the routed
-netlists and a gate-level test) run outside CI. File lists are in `rtl/*.f`
+`make synth` (both blocks; `make synth-engine` and `make synth-feed` for one),
+`make model` and `make pnr` (layout of each unit of both blocks, equivalence of
+the routed netlists and a gate-level test of each block) run outside CI. File lists are in `rtl/*.f`
 (`gft_toe` and `gft_feed`), the engine's unit tests in `dv/unit` and top-level
 tests in `dv/top`, the feed handler's in `dv/feed/unit` and `dv/feed/top`. The
 tools behind each step and their versions are in
@@ -175,14 +177,14 @@ tools behind each step and their versions are in
 | Random run of 1,000 arms, 30% aborts, 10G | as at 25G | 1,000 accepted, none refused, 721 committed, no aborted frame accepted, no gap or duplicate | `make test` (`test_random_10g`) |
 | Random runs with link faults, slips, high BER, drains, freezes and removes | as above, every outcome | 25G: 1,500 accepted, 1,059 committed, every outcome seen; 10G: 400 accepted, 272 committed; cut committed frames reach the peer once, pool back to 512 cells | `make test` (`test_random_faults`, `test_random_faults_10g`) |
 | Longest ACK wait while orders fill the line and the peer sends data on every session | `ACK_BOUND` plus one frame | 299 cycles at 25G and 340 at 10G with `ACK_BOUND` 256, none late | `make test` (`test_range_ack_bound`) |
-| Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns, 50 ps setup uncertainty | 0 ps | +401.5 ps, 0 failing endpoints, 291,456 cells (built for speed) | `make synth` |
+| Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns, 50 ps setup uncertainty | 0 ps | +339.4 ps, 0 failing endpoints, 291,224 cells (built for speed) | `make synth` |
 | Line and branch coverage, checkers and RAM models excluded | 90% each, and every cover point of the test plan | 98.6% of lines (4,824 of 4,891), 98.6% of branches (1,402 of 1,422), every run passed with assertions on, every unit folder also from one random initial state and the top level from three; 354 of 354 cover points hit | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 44 rows (30 drawn, 14 at the mended transmit lines), every row applied: 43 killed, 1 proved equivalent (M20), none waived | `make mutants` |
 | Formal proofs | pass | 7 engine tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells; 6 passed in one run at a load of 25 to 30, where the bounded pool task hit its 30-minute limit, and it passed in 403 s run again alone | `make formal` |
 | Elaboration of the whole engine | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
-| Units laid out with every net routed, no DRC, no negative slack at either corner, routed netlist equal | every unit | 22 of 23 units meet every check and all 23 are equal to their RTL; the header unit misses setup by 53.2 ps and hold by 2.3 ps; the pool's two parts and the fetch were laid out against the current port budgets, the other units against earlier ones, see Layout | `make pnr` |
-| Synthesized netlist from unknown state, one top-level test | pass | passed in 923 cycles on the 291,456-cell netlist of `make synth`, control outputs known from reset | `make gate` |
+| Units laid out with every net routed, no DRC, no negative slack at either corner, routed netlist equal | every unit | 21 of 24 units meet every check and all 24 are equal to their RTL; under the port budgets generated from this design the receive TCP unit misses setup by 107.8 ps at the slow corner, and the transmit timer and the pool's session lists miss hold at the fast corner by 3.6 ps and 2.5 ps, see Layout | `make pnr` |
+| Synthesized netlist from unknown state, one top-level test | pass | passed in 923 cycles on the 291,224-cell netlist of `make synth`, control outputs known from reset | `make gate` |
 
 `make test` runs 320 engine tests, 195 in the 14 unit folders and 125 in the
 71 top-level modules, and all 320 passed in the last run. `make coverage` runs
@@ -212,27 +214,39 @@ bounded or outside CI and the known weaknesses.
 
 The feed handler is built whole at its top level: every unit is in RTL, wired
 into `gft_feed` and exercised by the top-level tests, and `make synth-feed`
-meets the clock. It is not released. It misses its 25G latency target by 4
-cycles, it has not been laid out, and its store proof is bounded.
+meets the clock, and `make pnr` lays out each of its units. It is not
+released. It misses its 25G latency target by 4 cycles, and its store proof is
+bounded.
 [doc/feed/known_issues.rst](doc/feed/known_issues.rst) lists these and the
 known weaknesses.
 
 ## Layout
 
-`make pnr` takes each unit of the engine alone through synthesis, place and
-route and an equivalence check, and then runs `make gate`. One layout run takes
-at most 40,000 synthesized cells and the whole engine is far past that, so it
-is laid out unit by unit. The frame builder, the transmit TCP unit, the
-retransmit pool and the receive buffer are past it too, so their parts are laid out instead, and their
-own modules only connect those parts. Every unit uses the one design config
-`syn/pnr/config.mk` for the ASAP7 platform of OpenROAD-flow-scripts and the
-one constraint file `syn/pnr/unit.sdc`. The few settings that differ per unit
-(core utilization, aspect ratio, placement density, a bound on the skew of the
-unit's clock tree and the hold repair margin) are columns of
-`syn/pnr/units.txt`.
+`make pnr` takes each unit of both blocks alone through synthesis, place and
+route and an equivalence check, and then runs `make gate` and `make gate-feed`.
+It runs every unit and both gate-level tests to the end, and fails if any of
+them fails. One layout run takes at most 40,000 synthesized cells and both
+blocks are far past that, so they are laid out unit by unit, at full size. In
+the engine the frame builder, the transmit TCP unit, the retransmit pool (its
+cell store `tx_pool_cells` and its session lists `tx_pool_lists`) and the
+receive buffer are past it too, so their parts are laid out instead, and their
+own modules only connect those parts. In the feed handler the same holds for
+the decision unit (its events, route and queues `feed_decide_events`, its
+pipeline and its timers) and the packet store (its RAM part, the two writers,
+the reader, the cell counts, the list control and the four banks of cell
+links). The receive PCS, MAC and parser and the transmitter of each line are
+units of their own, named by line (`_a`, `_b`). Every unit uses the one design
+config `syn/pnr/config.mk` for the ASAP7 platform of OpenROAD-flow-scripts and
+the one constraint file `syn/pnr/unit.sdc`. Each block has its unit list
+(`syn/pnr/gft_toe.units`, `syn/pnr/gft_feed.units`), whose rows name the
+unit, its module and, for a module used more than once, its instance and
+parameters, and the few settings that differ per unit (core utilization,
+aspect ratio, placement density, a bound on the skew of the unit's clock tree,
+the hold repair margin and grouped ports).
 
 A path between two units is cut at the unit ports, and each unit is laid out
-against its own share of it. `syn/pnr/budgets.tcl` gives every unit port, or
+against its own share of it. `syn/pnr/gft_toe_budgets.tcl` and
+`syn/pnr/gft_feed_budgets.tcl` give every unit port, or
 group of its bits, a boundary time after the clock edge. The unit that drives
 the port must settle it by then, so its output delay is the rest of the
 2,560 ps period, and every unit that reads it has the time from there to the
@@ -243,14 +257,16 @@ last stage, which runs from the merge register of the late-field unit through
 the frame control, the MAC and the PCS to the block register in one cycle.
 Unit ports that are ports of the engine take the delays of `syn/gft_toe.sdc`,
 which are 1,100 ps on the strategy arm, late word, commit and abort inputs and
-512 ps on the other inputs and outputs, with 20 ps as the earliest change. A
-port that no row names carries a constant or is read by nothing in the engine.
+512 ps on the other inputs and outputs, with 20 ps as the earliest change; those
+of the feed handler take the 512 ps and 20 ps of `syn/gft_feed.sdc`. A port
+that no row names carries a constant or is read by nothing in its block.
 
-The figures come from the engine itself. `tools/budgets.sh` synthesizes it
-with the 23 units kept as modules, times that netlist at the unit ports under
-the block constraints and writes `budgets.tcl`. It is run by hand
-(`bash tools/budgets.sh build/budgets`, 5 to 12 minutes on two cores) after
-any change of the RTL, the unit list or the block constraints. That timing has
+The figures come from each block itself. `tools/budgets.sh` synthesizes the
+block with its units kept as modules, times that netlist at the unit ports
+under the block constraints and writes the block's budgets. It is run by hand
+(`bash tools/budgets.sh gft_toe build/budgets` or `gft_feed`, 5 to 12 minutes
+on two cores) after any change of the block's RTL, its unit list or its
+constraints. That timing has
 an ideal clock and no wire delay, but every net between units is given 100 ps
 from its driver to its loads in other units. This stands for what a crossing
 costs two separate layouts: a buffer at each port, the wire between them and
@@ -267,7 +283,7 @@ the RTL and do not split a net, while the gates of the engine's own between
 units (the OR of the event lines into the registers) take their delay out of
 the driving unit's share.
 
-In the engine every register hangs on one balanced clock tree, so the register
+In a block every register hangs on one balanced clock tree, so the register
 at the far end of a port path sees the clock about as late as the unit's own
 registers do. The tree of a large unit reaches its registers some hundreds of
 picoseconds after the clock edge, so the ports are timed against the unit's own
@@ -282,21 +298,32 @@ timing repair that the flow would otherwise run straight after the clock tree,
 because that repair would pad the inputs for hold against the ideal clock.
 Every port path of a unit thus pays the spread of its own tree. The tree
 builder spends skew on timing unless it is bounded, so the units whose first
-layout missed at their ports (the pool, now both of its parts, the template
-unit, the receive store and the header unit) have their tree held to 15 ps of skew (`CTS_MAX_SKEW`).
+layout missed at their ports (the pool's two parts, the template unit, the
+receive store and the header unit) have their tree held to 15 ps of skew
+(`CTS_MAX_SKEW`).
 
-`rst_n` of a unit is the engine's synchronized reset, which clears every flop
+A unit with thousands of ports has a die sized for its pins, not its cells,
+and the pin placer may put the two ends of a path from an input straight to an
+output far apart on that edge. The header unit's build command reached the
+first header word for the block unit that way, across its die, and missed
+setup. The frame builder now takes that word from the header register
+(Goldfield-TOE design), and the hook `syn/pnr/port_groups.tcl`, which a unit
+asks for with `GROUP_THROUGH_PORTS=1`, keeps the ports of every remaining
+input-to-output path of the header unit together on its edge.
+
+`rst_n` of a unit is its block's synchronized reset, which clears every flop
 asynchronously. Before the clock tree it has no buffers and is not timed. Once
 the tree is built, the hook's second reading of the SDC makes it a synchronous
 input against the clock. Half the period (1,280 ps after the latest leaf) goes
-to the engine's distribution from the synchronizer to the unit, and the rest to
+to the block's distribution from the synchronizer to the unit, and the rest to
 the unit's own reset tree and the recovery time of its flops, so recovery and
 removal are timed at both corners and repaired with the other paths. At the
 engine level `make synth` times the release from the synchronizer to every
 flop as a recovery check (+2,155.2 ps at worst in the last run), but its
 netlist has no buffer tree on the reset, so that checks the logic on the way
 and not the tree. The distribution between the units is not laid out, because
-the engine is not assembled from its routed units (see the known issues).
+neither block is assembled from its routed units (see the known issues). The
+store's four banks of cell links have flops without reset and no `rst_n`.
 
 Both constraint files set a clock uncertainty of 50 ps for setup and 20 ps for
 hold, with the reasons beside the values. The clock is divided down from the
@@ -304,7 +331,8 @@ SerDes and has about 20 ps of cycle jitter, and the skew between the unit trees
 and the on-chip variation, which the corner libraries do not model, take
 another 30 ps. A hold check sees the same edge at both ends, so it keeps only
 the 20 ps of skew and variation. Hold is repaired to 10 ps past its uncertainty
-(`HOLD_SLACK_MARGIN` in `syn/pnr/config.mk`, 25 ps in the register unit),
+(`HOLD_SLACK_MARGIN` in `syn/pnr/config.mk`, 25 ps in the register unit and
+the header unit),
 because the wires of detailed routing, which no repair follows, can take that
 back. Every slack below is
 after the uncertainty.
@@ -329,73 +357,89 @@ corner or an equivalence check that does not end equal. The slacks of each
 corner come from `syn/pnr/corner_slacks.tcl`, which the layout script runs on
 the final database with its extracted parasitics.
 
-The last run of the layout script of `make pnr` over all units, then 22 with
-the pool whole, ran three units at a time with `NUM_CORES=2` on a shared
-machine. Twenty units met every check, and every routed netlist was proved
-equal to its RTL. The pool was then split into its cell store
-(`tx_pool_cells`) and its session lists (`tx_pool_lists`), the fetch
-(`tx_fetch`) was changed to ask for pool reads from its registers alone, and
-the port budgets were generated again. Those three units were laid out alone
-against the new budgets, two at a time, and their rows are from those
-layouts. The other rows are from layouts against the earlier budgets, and
-those units were not laid out again. Two units were laid out a second time after a miss,
-with changed layout settings, and their rows are from that second layout.
-The arbiter (`tx_arb`) was laid out once more, alone, after a later change of
-its RTL (a yielded host frame keeps its wait age), and its row is from that
-layout. The register unit missed hold at the fast corner by 4.8 ps and then
-met it with hold repaired 25 ps past the uncertainty (`HOLD_SLACK_MARGIN`).
-The header unit missed setup at the slow corner by 141.3 ps and, with its tree
-held to 15 ps of skew and a placement density of 0.70, still misses. Cells
-are counted in the synthesized netlist and in the routed layout (buffers and
-tie cells included, fill cells left out). Slacks are at 2,560 ps after the
-clock uncertainty, and the wall time of a unit includes its synthesis and its
-equivalence check.
+The last run of the layout script of `make pnr` (`tools/pnr.sh`) covered
+every unit of both blocks on this design and these budgets, in several
+streams of one or two units at a time with `NUM_CORES` of 2 or 3, on a
+machine that was running other jobs as well; `make synth`, `make gate` and
+`make gate-feed` ran on the same design. All 26 units of the feed handler met every check. Of the 24 engine units 21 did; three miss, and the known issues list them: the receive TCP unit (`tcp_rx`) misses setup at the slow corner by 107.8 ps, and the transmit timer (`tcp_tx_timer`) and the pool's session lists (`tx_pool_lists`) miss hold at the fast corner by 3.6 ps and 2.5 ps. All three met every check in a layout against the budgets generated before the header change, and no layout was run after these results. A first pass of that run stopped some units when the disk filled; their rows are from the streams that finished them. Cells are counted in the
+synthesized netlist and in the routed layout (buffers and tie cells included,
+fill cells left out). Slacks are at 2,560 ps after the clock uncertainty, and
+the wall time of a unit includes its synthesis and its equivalence check.
+
+Engine:
 
 | Unit | Cells, synthesized | Cells, routed | Macros | Router DRC | Setup slack, slow (ps) | Hold slack, slow (ps) | Setup slack, fast (ps) | Hold slack, fast (ps) | Equivalence | Wall time |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
-| pcs_tx | 897 | 1,194 | 0 | 0 | +82.1 | +49.7 | +521.1 | +16.2 | equal | 1 min |
-| mac_tx | 3,343 | 3,979 | 0 | 0 | +63.7 | +39.1 | +117.8 | +14.1 | equal | 1 min |
-| tx_template | 15,365 | 23,689 | 1 | 0 | +70.2 | +49.6 | +129.0 | +12.9 | equal | 7 min |
-| tx_header | 9,004 | 31,643 | 1 | 0 | -53.2 | +10.3 | +238.2 | -2.3 | equal | 5 min |
-| tx_late | 3,486 | 4,766 | 0 | 0 | +140.3 | +45.8 | +332.6 | +12.0 | equal | 3 min |
-| tx_fetch | 4,469 | 6,666 | 0 | 0 | +63.3 | +51.5 | +131.0 | +11.0 | equal | 1 min |
-| tx_block | 2,486 | 4,176 | 0 | 0 | +75.4 | +45.9 | +130.4 | +8.6 | equal | 2 min |
-| tx_pool_copy | 4,006 | 5,487 | 0 | 0 | +226.2 | +43.1 | +372.0 | +11.1 | equal | 1 min |
-| tx_frame_control | 5,146 | 10,822 | 0 | 0 | +25.1 | +30.2 | +99.3 | +10.1 | equal | 2 min |
-| tcp_tx_arm | 8,349 | 20,582 | 0 | 0 | +58.5 | +32.9 | +144.9 | +10.4 | equal | 12 min |
-| tcp_tx_status | 8,632 | 19,074 | 0 | 0 | +16.8 | +40.7 | +73.0 | +14.0 | equal | 8 min |
-| tcp_tx_timer | 29,032 | 51,135 | 0 | 0 | +66.1 | +54.4 | +129.9 | +10.8 | equal | 5 min |
-| tx_pool_cells | 19,610 | 38,409 | 12 | 0 | +32.3 | +56.4 | +88.1 | +12.0 | equal | 4 min |
-| tx_pool_lists | 26,090 | 39,149 | 12 | 0 | +96.1 | +49.2 | +410.8 | +10.9 | equal | 4 min |
-| tx_arb | 9,704 | 13,188 | 0 | 0 | +53.1 | +47.0 | +130.4 | +12.3 | equal | 2 min |
-| pcs_rx | 1,857 | 2,391 | 0 | 0 | +244.7 | +27.5 | +338.9 | +10.3 | equal | 1 min |
-| mac_rx | 1,676 | 2,209 | 0 | 0 | +616.1 | +43.8 | +684.4 | +10.6 | equal | 1 min |
-| tcp_rx | 30,549 | 71,781 | 0 | 0 | +119.2 | +43.8 | +204.8 | +9.4 | equal | 20 min |
-| rx_store | 24,166 | 35,637 | 3 | 0 | +64.2 | +46.4 | +131.8 | +12.7 | equal | 18 min |
-| rx_window | 19,007 | 33,004 | 0 | 0 | +80.7 | +48.0 | +486.1 | +11.4 | equal | 24 min |
-| slowpath | 13,355 | 17,288 | 6 | 0 | +47.3 | +56.0 | +241.8 | +12.8 | equal | 11 min |
-| session_table | 20,670 | 42,491 | 0 | 0 | +33.2 | +55.4 | +228.3 | +12.3 | equal | 13 min |
-| regs | 12,856 | 30,963 | 0 | 0 | +52.5 | +22.4 | +242.5 | +0.4 | equal | 4 min |
+| pcs_tx | 896 | 1,191 | 0 | 0 | +124.2 | +56.6 | +547.3 | +15.4 | equal | 3 min |
+| mac_tx | 3,396 | 4,044 | 0 | 0 | +49.8 | +35.5 | +105.4 | +14.2 | equal | 5 min |
+| tx_template | 15,383 | 23,718 | 1 | 0 | +64.3 | +61.6 | +126.0 | +16.2 | equal | 8 min |
+| tx_header | 8,835 | 29,348 | 1 | 0 | +87.7 | +64.4 | +352.9 | +20.4 | equal | 3 min |
+| tx_late | 3,439 | 4,734 | 0 | 0 | +146.0 | +45.6 | +325.9 | +13.6 | equal | 1 min |
+| tx_fetch | 4,467 | 6,635 | 0 | 0 | +105.7 | +44.0 | +138.3 | +9.8 | equal | 4 min |
+| tx_block | 2,452 | 4,019 | 0 | 0 | +126.5 | +42.4 | +191.9 | +7.8 | equal | 5 min |
+| tx_pool_copy | 4,007 | 5,503 | 0 | 0 | +155.2 | +51.7 | +342.9 | +10.2 | equal | 3 min |
+| tx_frame_control | 5,223 | 11,108 | 0 | 0 | +25.9 | +34.7 | +107.0 | +2.9 | equal | 2 min |
+| tcp_tx_arm | 8,321 | 20,349 | 0 | 0 | +47.0 | +36.3 | +128.1 | +12.5 | equal | 2 min |
+| tcp_tx_status | 8,365 | 19,147 | 0 | 0 | +30.1 | +46.0 | +89.8 | +11.6 | equal | 2 min |
+| tcp_tx_timer | 29,126 | 49,624 | 0 | 0 | +57.6 | +17.4 | +131.6 | -3.6 | equal | 3 min |
+| tx_pool_cells | 19,418 | 38,623 | 12 | 0 | +7.7 | +36.0 | +64.1 | +9.4 | equal | 4 min |
+| tx_pool_lists | 25,543 | 38,610 | 12 | 0 | +106.2 | +64.3 | +408.3 | -2.5 | equal | 3 min |
+| tx_arb | 9,724 | 13,215 | 0 | 0 | +88.0 | +48.3 | +141.5 | +12.3 | equal | 1 min |
+| pcs_rx | 1,857 | 2,371 | 0 | 0 | +256.3 | +29.0 | +350.9 | +10.8 | equal | 1 min |
+| mac_rx | 1,668 | 2,197 | 0 | 0 | +625.1 | +42.3 | +693.0 | +10.3 | equal | 1 min |
+| tcp_rx | 30,668 | 72,731 | 0 | 0 | -107.8 | +42.9 | +24.5 | +9.6 | equal | 5 min |
+| rx_store | 23,912 | 35,221 | 3 | 0 | +58.5 | +38.8 | +114.4 | +13.6 | equal | 3 min |
+| rx_window | 19,241 | 33,137 | 0 | 0 | +103.2 | +26.2 | +480.4 | +0.9 | equal | 3 min |
+| slowpath | 13,331 | 17,328 | 6 | 0 | +71.6 | +39.2 | +272.7 | +14.7 | equal | 2 min |
+| session_table | 20,704 | 42,277 | 0 | 0 | +39.2 | +32.9 | +189.1 | +9.8 | equal | 3 min |
+| regs | 12,876 | 31,046 | 0 | 0 | +113.9 | +45.0 | +280.6 | +4.1 | equal | 8 min |
 
-One unit misses, and the known issues list it. The header unit
-(`tx_header`) misses setup at the slow corner by 53.2 ps on a path from
-the frame control's build command straight to the first header word for the
-block unit, which its budget gives 619 ps, and hold at the fast corner by
-2.3 ps on a configuration input. Its core is used to 4% so that its edge holds
-its pins, and the path crosses it in a chain of buffers.
+Feed handler:
+
+| Unit | Cells, synthesized | Cells, routed | Macros | Router DRC | Setup slack, slow (ps) | Hold slack, slow (ps) | Setup slack, fast (ps) | Hold slack, fast (ps) | Equivalence | Wall time |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
+| pcs_rx_a | 1,863 | 2,374 | 0 | 0 | +494.4 | +23.3 | +592.4 | +8.6 | equal | 3 min |
+| pcs_rx_b | 1,860 | 2,398 | 0 | 0 | +477.6 | +29.8 | +555.5 | +11.0 | equal | 3 min |
+| mac_rx_a | 1,672 | 2,212 | 0 | 0 | +426.6 | +47.8 | +496.3 | +10.9 | equal | 3 min |
+| mac_rx_b | 1,681 | 2,212 | 0 | 0 | +415.0 | +49.2 | +484.1 | +10.4 | equal | 2 min |
+| feed_parse_a | 8,925 | 11,489 | 0 | 0 | +243.3 | +57.1 | +438.3 | +12.5 | equal | 4 min |
+| feed_parse_b | 8,915 | 11,616 | 0 | 0 | +264.3 | +53.9 | +413.0 | +10.4 | equal | 5 min |
+| feed_tx_a | 4,367 | 5,319 | 0 | 0 | +306.6 | +43.7 | +647.6 | +9.4 | equal | 5 min |
+| feed_tx_b | 4,491 | 5,402 | 0 | 0 | +390.4 | +50.1 | +642.2 | +12.1 | equal | 4 min |
+| feed_decide_events | 16,778 | 27,022 | 0 | 0 | +71.1 | +27.1 | +172.7 | +10.2 | equal | 2 min |
+| feed_decide_pipe | 29,102 | 36,667 | 0 | 0 | +210.4 | +41.3 | +302.4 | +8.7 | equal | 4 min |
+| feed_decide_timers | 767 | 1,021 | 0 | 0 | +353.4 | +44.5 | +553.5 | +9.6 | equal | 2 min |
+| feed_store_ram | 1,962 | 16,423 | 12 | 0 | +68.7 | +36.2 | +205.6 | +16.5 | equal | 7 min |
+| feed_store_writer_a | 5,718 | 7,100 | 0 | 0 | +69.0 | +47.6 | +113.7 | +11.1 | equal | 1 min |
+| feed_store_writer_b | 5,717 | 7,080 | 0 | 0 | +59.5 | +49.0 | +115.2 | +13.8 | equal | 1 min |
+| feed_store_reader | 3,383 | 4,917 | 0 | 0 | +49.0 | +48.0 | +112.9 | +9.4 | equal | 1 min |
+| feed_store_count | 1,507 | 2,166 | 0 | 0 | +162.4 | +41.4 | +600.4 | +9.2 | equal | 1 min |
+| feed_store_list_control | 390 | 794 | 0 | 0 | +77.6 | +38.5 | +142.6 | +10.5 | equal | 1 min |
+| feed_store_list_bank_0 | 11,660 | 13,214 | 0 | 0 | +149.1 | +67.1 | +407.3 | +16.5 | equal | 2 min |
+| feed_store_list_bank_1 | 11,618 | 13,262 | 0 | 0 | +135.0 | +72.1 | +400.6 | +17.9 | equal | 2 min |
+| feed_store_list_bank_2 | 11,716 | 13,416 | 0 | 0 | +141.0 | +66.7 | +410.3 | +16.2 | equal | 2 min |
+| feed_store_list_bank_3 | 11,610 | 13,245 | 0 | 0 | +134.7 | +62.2 | +401.9 | +15.2 | equal | 2 min |
+| feed_out | 27,123 | 31,348 | 2 | 0 | +34.2 | +40.2 | +164.6 | +13.1 | equal | 2 min |
+| feed_request | 3,208 | 5,742 | 0 | 0 | +764.3 | +53.8 | +881.5 | +8.8 | equal | 1 min |
+| feed_host | 16,623 | 22,071 | 8 | 0 | +739.4 | +51.3 | +855.5 | +11.6 | equal | 1 min |
+| feed_regs | 16,523 | 24,623 | 0 | 0 | +395.7 | +42.7 | +506.6 | +11.4 | equal | 2 min |
 
 The pool's read path runs from the fetch's read request across the cell store
 to the address and enable pins of its eight RAM macros. The fetch drives the
-request from its registers alone, so its boundary lies at 1,378 ps and the
-cell store has the rest of the cycle for the path. The worst setup path of the
-cell store is the session lists' busy flags, which pass straight through it
-to the transmit status.
+request from its registers alone, so its boundaries lie between 1,093 and
+1,461 ps and the cell store has the rest of the cycle for the path.
 
 `make gate` runs one top-level test on the full synthesized netlist of
 `make synth` with the ASAP7 cell models and our macro models, starting from
 unknown register values: an order through the strategy port, the PCS, MAC and
 peer model, with its acknowledgment. The control outputs are checked as
 known while reset is held and in the four cycles after it ends. The last
-run, on the 291,456-cell netlist of `make synth` of this design, passed in
-923 cycles with no error and took 5 minutes.
+run, on the 291,224-cell netlist of `make synth` of this design, passed in
+923 cycles with no error and took 4 minutes. `make gate-feed` does the same
+for the feed handler on its 214,939-cell netlist: the one-bit control outputs
+are checked as known at every edge from the first one in reset, then both
+lines lock, two feeds are enabled, four packets of nine messages come on line
+A and again on B, and every message must leave once and in order with the
+counters read back over AXI4-Lite. Its last run passed in 1,020 cycles and
+took 5 minutes.
 [tools/README.rst](tools/README.rst) names the tools of these steps.
