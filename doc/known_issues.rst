@@ -59,7 +59,7 @@ Targets and checks not met or not run
        change the same three met every check (+83.1 ps setup; +3.7 ps and
        +10.9 ps hold at the fast corner), so the regenerated budgets moved
        their ports. The failing paths were not read, and no layout was run
-       after these results. The other 21 engine units and all 26 feed units
+       after these results. The other 20 engine units and all 25 feed units
        met every check.
    * - Timing of the assembled engine
      - ``make pnr`` lays out the units one by one, each against port budgets

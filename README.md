@@ -115,7 +115,7 @@ the simulator; each figure is printed by its test):
 | Skew, 25G, B 10 µs behind A at full load, 1% of packets lost on A alone | every lost packet filled from B, no request | 8 of 8 lost packets filled from B, 0 requests | `make test` (`test_targets.test_skew_25g`) |
 | Random run, 25G, 8 feeds, random loss and FCS errors per line, skew, heartbeats, server answers with other boundaries and lost answers | at least 20,000 packets per line; stream equals the exchange's with gap markers exactly where nothing delivered; store empty at the end | 20,009 and 20,034 packets, 49,869 messages, 108 cancelled packets, 513 requests, 761 answers, no gap marker needed, store empty | `make test` (`test_random.test_random_25g`) |
 | Worst setup slack, whole feed handler, ASAP7 slow corner, 2.56 ns, 50 ps setup uncertainty | 0 ps | +745.0 ps, 0 failing endpoints, 214,939 cells, 8 one-port and 14 register-file macros | `make synth` (`make synth-feed`) |
-| Units laid out with every net routed, no DRC, no negative slack at either corner, routed netlist equal | every unit | 26 of 26 units meet every check, all 26 equal to their RTL | `make pnr` |
+| Units laid out with every net routed, no DRC, no negative slack at either corner, routed netlist equal | every unit | 25 of 25 units meet every check, all 25 equal to their RTL | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed in 1,020 cycles on the 214,939-cell netlist of `make synth`, control outputs known from reset | `make gate-feed` (run by `make pnr`) |
 | Line and branch coverage of `rtl/feed`, checkers excluded | 90% each, and every cover point of the test plan | 98.8% of lines (2,647 of 2,679), 98.8% of branches (873 of 884), assertions on, every folder also from one random initial state, every run passed but the 4 runs of the two latency tests (known issues); 101 of 102 cover points hit (the full-store refusal missed, see known issues) | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 49 rows (30 drawn, 19 at the lines of the decision-unit, output and store mends), every row applied: 49 killed, none waived | `make mutants` |
@@ -183,7 +183,7 @@ tools behind each step and their versions are in
 | Formal proofs | pass | 7 engine tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells; 6 passed in one run at a load of 25 to 30, where the bounded pool task hit its 30-minute limit, and it passed in 403 s run again alone | `make formal` |
 | Elaboration of the whole engine | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` |
 | Protocol models | pass | 5 of 5 runs | `make model` |
-| Units laid out with every net routed, no DRC, no negative slack at either corner, routed netlist equal | every unit | 21 of 24 units meet every check and all 24 are equal to their RTL; under the port budgets generated from this design the receive TCP unit misses setup by 107.8 ps at the slow corner, and the transmit timer and the pool's session lists miss hold at the fast corner by 3.6 ps and 2.5 ps, see Layout | `make pnr` |
+| Units laid out with every net routed, no DRC, no negative slack at either corner, routed netlist equal | every unit | 20 of 23 units meet every check and all 23 are equal to their RTL; under the port budgets generated from this design the receive TCP unit misses setup by 107.8 ps at the slow corner, and the transmit timer and the pool's session lists miss hold at the fast corner by 3.6 ps and 2.5 ps, see Layout | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed in 923 cycles on the 291,224-cell netlist of `make synth`, control outputs known from reset | `make gate` |
 
 `make test` runs 320 engine tests, 195 in the 14 unit folders and 125 in the
@@ -361,7 +361,7 @@ The last run of the layout script of `make pnr` (`tools/pnr.sh`) covered
 every unit of both blocks on this design and these budgets, in several
 streams of one or two units at a time with `NUM_CORES` of 2 or 3, on a
 machine that was running other jobs as well; `make synth`, `make gate` and
-`make gate-feed` ran on the same design. All 26 units of the feed handler met every check. Of the 24 engine units 21 did; three miss, and the known issues list them: the receive TCP unit (`tcp_rx`) misses setup at the slow corner by 107.8 ps, and the transmit timer (`tcp_tx_timer`) and the pool's session lists (`tx_pool_lists`) miss hold at the fast corner by 3.6 ps and 2.5 ps. All three met every check in a layout against the budgets generated before the header change, and no layout was run after these results. A first pass of that run stopped some units when the disk filled; their rows are from the streams that finished them. Cells are counted in the
+`make gate-feed` ran on the same design. All 25 units of the feed handler met every check. Of the 23 engine units 20 did; three miss, and the known issues list them: the receive TCP unit (`tcp_rx`) misses setup at the slow corner by 107.8 ps, and the transmit timer (`tcp_tx_timer`) and the pool's session lists (`tx_pool_lists`) miss hold at the fast corner by 3.6 ps and 2.5 ps. All three met every check in a layout against the budgets generated before the header change, and no layout was run after these results. A first pass of that run stopped some units when the disk filled; their rows are from the streams that finished them. Cells are counted in the
 synthesized netlist and in the routed layout (buffers and tie cells included,
 fill cells left out). Slacks are at 2,560 ps after the clock uncertainty, and
 the wall time of a unit includes its synthesis and its equivalence check.
