@@ -36,11 +36,14 @@ Targets and checks not met or not run
        every ``make test``. The top-level test ``fault_hi_ber_25g_clear``
        (1,564,384 cycles, about 20 minutes) passed twice on the simulator.
    * - CI time
-     - ``.ci/run`` with both blocks took 66 minutes on eight cores in the last
-       clean-clone run, past the 30 minutes that it aims at. Coverage takes
-       the most, with every test module run again from random initial state
-       and the engine's top level from three states. Its runs are already
-       spread over every core.
+     - ``.ci/run`` with both blocks took 29 minutes (1,761 s) in its last
+       clean-clone run, on eight cores of an otherwise idle machine, on
+       commit e3ae22a, which holds this design (later commits change
+       documents alone). That is within the 30 minutes that it aims at, but
+       with little margin, and other jobs on the machine lengthen it.
+       Coverage takes the most, 16 minutes, with every test module run again
+       from random initial state and the engine's top level from three
+       states. Its runs are already spread over every core.
    * - Pool proof time under load
      - The bounded ``tx_pool_whole`` task of ``make formal`` takes about
        200 to 500 s on a quiet machine (183 s in its last run, beside one

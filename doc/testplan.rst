@@ -1230,14 +1230,15 @@ all, so checkers keep sampled values in flops or in packed copies.
 Results
 ~~~~~~~
 
-The figures below are from one ``make coverage JOBS=6`` of both blocks on
-this design, with assertions on. Every engine run passed: 195 unit tests from
-zero and again from random seed 1, and 125 top-level tests in 71 modules from
-zero and on each of three random initial states (500 top-level runs). The
-whole run, the feed handler's folders included, took 56 minutes with six jobs
-on eight cores. ``make coverage`` prints the same
-figures per RTL file. The lowest files are ``gft_pcs_tx``, ``gft_mac_tx`` and
-``gft_crc32_pkg``, whose functions only fill constant tables (see below).
+The figures below are from the ``make coverage`` of one ``.ci/run`` on a
+clean clone of this design (see CI time in the known issues), with
+assertions on and eight jobs on eight cores. Every engine run passed: 195
+unit tests from zero and again from random seed 1, and 125 top-level tests
+in 71 modules from zero and on each of three random initial states (500
+top-level runs). The whole target, the feed handler's folders included, took
+16 minutes. ``make coverage`` prints the same figures per RTL file. The
+lowest files are ``gft_pcs_tx``, ``gft_mac_tx`` and ``gft_crc32_pkg``, whose
+functions only fill constant tables (see below).
 
 .. list-table::
    :header-rows: 1
@@ -1259,11 +1260,11 @@ figures per RTL file. The lowest files are ``gft_pcs_tx``, ``gft_mac_tx`` and
      - 1,377 of 1,383 (99.6 %)
      - 360 of 362 (99.4 %)
    * - ``rtl/tx/``
-     - 2,729 of 2,763 (98.8 %)
-     - 758 of 768 (98.7 %)
+     - 2,737 of 2,771 (98.8 %)
+     - 760 of 770 (98.7 %)
    * - Total
-     - 4,824 of 4,891 (98.6 %)
-     - 1,402 of 1,422 (98.6 %)
+     - 4,832 of 4,899 (98.6 %)
+     - 1,404 of 1,424 (98.6 %)
 
 All 354 engine cover points of the test table were hit. The mended units
 reach 100 % of lines and branches (``gft_tx_fetch``,

@@ -117,7 +117,7 @@ the simulator; each figure is printed by its test):
 | Worst setup slack, whole feed handler, ASAP7 slow corner, 2.56 ns, 50 ps setup uncertainty | 0 ps | +745.0 ps, 0 failing endpoints, 214,939 cells, 8 one-port and 14 register-file macros | `make synth` (`make synth-feed`) |
 | Units laid out with every net routed, no DRC, no negative slack at either corner, routed netlist equal | every unit | 25 of 25 units meet every check, all 25 equal to their RTL | `make pnr` |
 | Synthesized netlist from unknown state, one top-level test | pass | passed in 1,020 cycles on the 214,939-cell netlist of `make synth`, control outputs known from reset | `make gate-feed` (run by `make pnr`) |
-| Line and branch coverage of `rtl/feed`, checkers excluded | 90% each, and every cover point of the test plan | 98.8% of lines (2,647 of 2,679), 98.8% of branches (873 of 884), assertions on, every folder also from one random initial state, every run passed but the 4 runs of the two latency tests (known issues); 101 of 102 cover points hit (the full-store refusal missed, see known issues) | `make coverage` |
+| Line and branch coverage of `rtl/feed`, checkers excluded | 90% each, and every cover point of the test plan | 98.8% of lines (2,666 of 2,698), 98.8% of branches (873 of 884), assertions on, every folder also from one random initial state, every run passed but the 4 runs of the two latency tests (known issues); 101 of 102 cover points hit (the full-store refusal missed, see known issues) | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 49 rows (30 drawn, 19 at the lines of the decision-unit, output and store mends), every row applied: 49 killed, none waived | `make mutants` |
 | Store cells never lost or duplicated, 8 cells | proof | bounded at 15 to 16 cycles, the reader's properties at 18, 5 of 5 feed_store tasks pass (see known issues) | `make formal` |
 | Route and link model, decision-pipeline model | pass | route model at one and two server answers, 381,340 and 908,843 states; pipeline model in three configurations, 662,506, 196,769 and 1,164,696 states, no error (the last one went past the target's limit of 600 s on a loaded machine and was run again alone, see the known issues) | `make model` |
@@ -178,7 +178,7 @@ tools behind each step and their versions are in
 | Random runs with link faults, slips, high BER, drains, freezes and removes | as above, every outcome | 25G: 1,500 accepted, 1,059 committed, every outcome seen; 10G: 400 accepted, 272 committed; cut committed frames reach the peer once, pool back to 512 cells | `make test` (`test_random_faults`, `test_random_faults_10g`) |
 | Longest ACK wait while orders fill the line and the peer sends data on every session | `ACK_BOUND` plus one frame | 299 cycles at 25G and 340 at 10G with `ACK_BOUND` 256, none late | `make test` (`test_range_ack_bound`) |
 | Worst setup slack, whole engine, ASAP7 slow corner, 2.56 ns, 50 ps setup uncertainty | 0 ps | +339.4 ps, 0 failing endpoints, 291,224 cells (built for speed) | `make synth` |
-| Line and branch coverage, checkers and RAM models excluded | 90% each, and every cover point of the test plan | 98.6% of lines (4,824 of 4,891), 98.6% of branches (1,402 of 1,422), every run passed with assertions on, every unit folder also from one random initial state and the top level from three; 354 of 354 cover points hit | `make coverage` |
+| Line and branch coverage, checkers and RAM models excluded | 90% each, and every cover point of the test plan | 98.6% of lines (4,832 of 4,899), 98.6% of branches (1,404 of 1,424), every run passed with assertions on, every unit folder also from one random initial state and the top level from three; 354 of 354 cover points hit | `make coverage` |
 | Mutants killed | 30 rows, survivors tested or proved, at most 2 waived | 44 rows (30 drawn, 14 at the mended transmit lines), every row applied: 43 killed, 1 proved equivalent (M20), none waived | `make mutants` |
 | Formal proofs | pass | 7 engine tasks: frame termination and block-sequence rules by induction for any frame builder input, pool free side by induction at 8 cells, whole pool by induction at 4 cells and bounded at 15 cycles at 8 cells; 6 passed in one run at a load of 25 to 30, where the bounded pool task hit its 30-minute limit, and it passed in 403 s run again alone | `make formal` |
 | Elaboration of the whole engine | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` |
@@ -190,14 +190,12 @@ tools behind each step and their versions are in
 71 top-level modules, and all 320 passed in the last run. `make coverage` runs
 the same tests under Verilator with assertions on, every unit folder again
 from one random initial state and the top level from three. The test and
-coverage rows come from runs of `make test` and `make coverage` of both blocks
-on this design. The rows of `make mutants`, `make formal` and `make elab` come
-from runs of those targets for the engine alone, on the design with the
-transmit mends and for the mutants also the arbiter's host age, described in
-the mutation run and the formal proofs documents. The last `.ci/run` on a
-clean clone of this design ran both blocks' lint, tests, elaboration,
-coverage, proofs and mutants in 77 minutes on eight cores, past the 30
-minutes that CI aims at.
+coverage rows of both blocks come from one `.ci/run` on a clean clone of this
+design, whose time and commit are given in the known issues (CI time). The rows of
+`make mutants`, `make formal` and `make elab` come from runs of those targets
+for the engine alone, on the design with the transmit mends and for the
+mutants also the arbiter's host age, described in the mutation run and the
+formal proofs documents.
 
 ## Status
 
